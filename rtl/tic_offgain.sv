@@ -1,0 +1,192 @@
+// Offset and gain correction of every slot and of the neighbour lanes its derivative taps reach.
+module tic_offgain
+  import tic_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  ingest_frame_t             frame_i,
+    input  coef_set_t     [BANKS-1:0] bank_i,
+    output corr_frame_t               frame_o
+);
+
+  // Lanes of frames n-1 and n+1 that a derivative tap of some mode reaches
+  function automatic logic [LANES-1:0] edge_lanes(input logic trailing);
+    logic [LANES-1:0] lanes;
+    lanes = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned size = HALF_LANES; size <= LANES; size = 2 * size) begin
+        if (trailing ? (lane % size) >= size - FIR_REACH : (lane % size) < FIR_REACH) begin
+          lanes[lane] = 1'b1;
+        end
+      end
+    end
+    return lanes;
+  endfunction
+
+  localparam logic [LANES-1:0] PREV_LANES = edge_lanes(1'b1);
+  localparam logic [LANES-1:0] NEXT_LANES = edge_lanes(1'b0);
+
+  typedef struct packed {
+    frame_meta_t       meta;
+    logic [GROUPS-1:0] disc;
+    logic [LANES-1:0]  clip;
+  } side_t;
+
+  frame_meta_t                   window_meta_q;
+  logic        [      LANES-1:0] window_clip_q;
+  adc_t        [      LANES-1:0] window_sample_q;
+  frame_meta_t                   prev_meta_q;
+  offset_t     [      LANES-1:0] offset_q;
+  gain_t       [      LANES-1:0] gain_q;
+  logic                          disc;
+  side_t       [OFFGAIN_LAT-2:0] side_q;
+  corr_t       [      LANES-1:0] prev_corr;
+  corr_t       [      LANES-1:0] cur_corr;
+  corr_t       [      LANES-1:0] next_corr;
+
+  // WINDOW
+  // Slot n waits here for slot n+1, which is on frame_i in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_meta_q <= '0;
+      window_clip_q <= '0;
+      prev_meta_q   <= '0;
+    end else begin
+      window_meta_q <= frame_i.meta;
+      window_clip_q <= frame_i.clip;
+      prev_meta_q   <= window_meta_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    window_sample_q <= frame_i.sample;
+  end
+
+  // COEFFICIENT SELECT
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      offset_q[lane] <= bank_i[frame_i.meta.ctrl.bank][lane].offset;
+      gain_q[lane]   <= bank_i[window_meta_q.ctrl.bank][lane].gain;
+    end
+  end
+
+  // DISCONTINUITY
+  assign disc = window_meta_q.valid &&
+      (!prev_meta_q.valid || !frame_i.meta.valid ||
+       prev_meta_q.ctrl.mode != window_meta_q.ctrl.mode ||
+       frame_i.meta.ctrl.mode != window_meta_q.ctrl.mode || window_meta_q.ctrl.unsettled);
+
+  // SIDE BAND
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else begin
+      side_q[0].meta <= window_meta_q;
+      side_q[0].disc <= {GROUPS{disc}};
+      side_q[0].clip <= window_clip_q;
+      for (int unsigned stage = 1; stage < OFFGAIN_LAT - 1; stage++) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // CORRECTION
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    tic_offgain_lane u_cur (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .sample_i(window_sample_q[lane]),
+        .offset_i(offset_q[lane]),
+        .gain_i  (gain_q[lane]),
+        .corr_o  (cur_corr[lane])
+    );
+
+    if (PREV_LANES[lane]) begin : gen_prev
+      adc_t prev_sample_q;
+
+      always_ff @(posedge clk_i) begin
+        prev_sample_q <= window_sample_q[lane];
+      end
+
+      tic_offgain_lane u_prev (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .sample_i(prev_sample_q),
+          .offset_i(offset_q[lane]),
+          .gain_i  (gain_q[lane]),
+          .corr_o  (prev_corr[lane])
+      );
+    end else begin : gen_no_prev
+      assign prev_corr[lane] = '0;
+    end
+
+    if (NEXT_LANES[lane]) begin : gen_next
+      tic_offgain_lane u_next (
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .sample_i(frame_i.sample[lane]),
+          .offset_i(offset_q[lane]),
+          .gain_i  (gain_q[lane]),
+          .corr_o  (next_corr[lane])
+      );
+    end else begin : gen_no_next
+      assign next_corr[lane] = '0;
+    end
+  end
+
+  // OUTPUT
+  assign frame_o.meta = side_q[OFFGAIN_LAT-2].meta;
+  assign frame_o.disc = side_q[OFFGAIN_LAT-2].disc;
+  assign frame_o.clip = side_q[OFFGAIN_LAT-2].clip;
+  assign frame_o.prev = prev_corr;
+  assign frame_o.cur  = cur_corr;
+  assign frame_o.next = next_corr;
+
+  logic [BANKS-1:0][LANES-1:0] unused_bank;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_unused_bank
+    for (genvar lane = 0; lane < LANES; lane++) begin : gen_bank_lane
+      assign unused_bank[bank][lane] = ^{bank_i[bank][lane].skew, bank_i[bank][lane].esq};
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // Checks that look back over the pipeline start once it has run out of reset.
+  logic [OFFGAIN_LAT-1:0] live_q;
+  logic live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= {live_q[OFFGAIN_LAT-2:0], 1'b1};
+    end
+  end
+
+  assign live = live_q[OFFGAIN_LAT-1];
+
+  a_meta_known :
+  assert property (!$isunknown(frame_i.meta));
+
+  a_invalid_frame_zero :
+  assert property (!frame_i.meta.valid |-> frame_i.sample == '0 && frame_i.clip == '0);
+
+  a_disc_groups_equal :
+  assert property (frame_o.disc == '0 || frame_o.disc == '1);
+
+  a_disc_valid_only :
+  assert property (!frame_o.meta.valid |-> frame_o.disc == '0);
+
+  a_meta_latency :
+  assert property (live |-> frame_o.meta == $past(frame_i.meta, OFFGAIN_LAT));
+
+  a_clip_latency :
+  assert property (live |-> frame_o.clip == $past(frame_i.clip, OFFGAIN_LAT));
+`endif
+
+endmodule
