@@ -1,0 +1,66 @@
+// AXI4-Stream formatter for the corrected frames.
+module tic_out
+  import tic_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  out_frame_t               frame_i,
+    output logic                     m_axis_tvalid_o,
+    output logic       [TDATA_W-1:0] m_axis_tdata_o,
+    output logic       [TUSER_W-1:0] m_axis_tuser_o
+);
+
+`ifndef SYNTHESIS
+  `define TIC_OUT_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
+  // BEAT
+  logic               tvalid_q;
+  logic [TDATA_W-1:0] tdata_d;
+  logic [TDATA_W-1:0] tdata_q;
+  logic [TUSER_W-1:0] tuser_d;
+  logic [TUSER_W-1:0] tuser_q;
+
+  always_comb begin
+    if (frame_i.meta.valid) begin
+      tdata_d = frame_i.data;
+      tuser_d = {frame_i.disc, frame_i.clip};
+    end else begin
+      tdata_d = '0;
+      tuser_d = '0;
+    end
+  end
+
+  // TDATA and TUSER are reset as well, because they must read zero whenever TVALID is low,
+  // including the cycles between an asynchronous reset and the next clock edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tvalid_q <= 1'b0;
+      tdata_q  <= '0;
+      tuser_q  <= '0;
+    end else begin
+      tvalid_q <= frame_i.meta.valid;
+      tdata_q  <= tdata_d;
+      tuser_q  <= tuser_d;
+    end
+  end
+
+  assign m_axis_tvalid_o = tvalid_q;
+  assign m_axis_tdata_o  = tdata_q;
+  assign m_axis_tuser_o  = tuser_q;
+
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
+`ifndef SYNTHESIS
+  `TIC_OUT_ASSERT(a_meta_known, !$isunknown(frame_i.meta))
+  `TIC_OUT_ASSERT(a_tvalid_known, !$isunknown(m_axis_tvalid_o))
+  `TIC_OUT_ASSERT(a_idle_beat_zero,
+                  !m_axis_tvalid_o |-> m_axis_tdata_o == '0 && m_axis_tuser_o == '0)
+  `TIC_OUT_ASSERT(a_tvalid_latency, ##1 m_axis_tvalid_o == $past(frame_i.meta.valid))
+
+  `undef TIC_OUT_ASSERT
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
