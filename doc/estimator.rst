@@ -1,0 +1,414 @@
+Estimator notes
+===============
+
+The skew estimator works on mean squared differences (MSD) of the corrected output z, following
+Blind timing skew estimation for TIADCs (Zou, Li, Chen), eq. (4), (10), (11), (9) and (13).
+Acquisition solves eq. (13) on a block of lag-1 MSDs and hands the result to the trims. Tracking
+integrates a per-channel imbalance of MSDs measured after correction. These notes give the figures that
+fix the structure of the MSD bank and the tracker, and the reasons for it.
+
+The figures come from a double-precision NumPy model, ``dv/python/tic_theory.py``. ``make theory``
+runs it in full (about 4 minutes on 8 cores). ``make theory-quick``, which is part of ``make test``,
+runs it with ``--quick`` (a few seconds). Both modes reproduce Experiment 1 and check a short Monte
+Carlo run of eq. (13) against theory. The full mode adds the theory tables, the weight search and the
+Monte Carlo runs below. Every seed is fixed.
+
+Experiment 1
+------------
+
+We run the 4-way case of section 3.1 (0.1 fs tone, skews 0, -0.06, 0.06 and 0.03 Ts, N = 2048,
+beta = 0.04, no noise).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate (Ts)
+     - ADC 1
+     - ADC 2
+     - ADC 3
+   * - Table I
+     - -0.0577
+     - 0.0595
+     - 0.0307
+   * - eq. (10), any of 16 tone phases
+     - -0.0583 to -0.0577
+     - 0.0572 to 0.0580
+     - 0.0284 to 0.0292
+   * - eq. (11), mean over 16 tone phases
+     - -0.0580
+     - 0.0576
+     - 0.0288
+   * - eq. (11), range over 16 tone phases
+     - -0.0715 to -0.0446
+     - 0.0379 to 0.0770
+     - 0.0106 to 0.0470
+
+The paper does not give the tone phase. With beta = 0.04 the recursive MSD still carries a ripple at
+twice the tone frequency, beta / abs(1 - (1 - beta) exp(-j 2 omega K)) = 3.5% of C, so a single eq. (11)
+snapshot moves by up to 0.02 Ts with the phase. The model therefore compares the block estimate and the
+phase-averaged recursive estimate with Table I, with a tolerance of 0.003 Ts. That is the size of the
+error of the second-order approximation of eq. (9) itself at 0.1 fs for these skews (up to 0.0028 Ts
+in the block estimate, and up to 0.0023 Ts in Table I). The model also checks that the recursive
+ripple stays inside the bound above.
+
+Gaussian test input
+-------------------
+
+The testbench front end should generate the band-limited Gaussian input exactly as the model does, so
+that the figures below carry over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Choice
+   * - white noise
+     - unit-variance Gaussian at fs
+   * - lowpass FIR
+     - 193 taps, windowed sinc with cutoff 0.2 fs, Kaiser window beta = 8.6, DC gain 1. Flat within
+       0.1% up to 0.187 fs, 6 dB down at 0.2 fs, more than 80 dB down from 0.214 fs
+   * - level
+     - scaled to 360 LSB RMS, so a +2% gain and a +16 LSB offset clip about 3 times in 10^8 samples
+   * - skewed instant
+     - channel m of frame n is taken at t = n K + m + skew_m through a fractional-delay filter
+   * - fractional-delay FIR
+     - 32 taps at offsets j = -15 to 16 from round(t), weight sinc(j - f) w(j - f) with
+       f = t - round(t) and w(x) = I0(12 sqrt(1 - (x / 16)^2)) / I0(12). Error below -100 dB up to
+       0.215 fs for any f
+   * - converter
+     - gain (1 + g_m), offset o_m, white noise of 0.215 LSB RMS (with the quantization noise, 60 dB
+       below the signal), rounding to 12 bits, clipping
+
+Method
+------
+
+Every estimator in these notes is a quadratic form in the samples around channel m, averaged over N
+frames. For Gaussian input its mean and variance follow exactly from the input autocorrelation, so we
+compute, per spatial mode nu = 2 pi j / K, the sensitivity lambda(nu) of the per-channel error to a
+skew pattern and the noise spectrum S(nu). A tracker settles where its error is zero in every mode, so
+the eq. (15) RMSE is sqrt(2 / (K - 1) x sum of S(nu) / lambda(nu)^2). Monte Carlo runs of the full
+chain (front end, converter, correction, MSD bank, eq. (13) or tracker) are checked against this
+theory as listed below.
+
+"Gains known" means that the true gains and offsets are removed. "Blind" means that gains come from the
+same data. A power-equalizing gain loop turns every raw MSD imbalance into the power-normalized one,
+whose gain sensitivity is zero, so blind figures are the ones the chip can reach.
+
+Theory figures
+--------------
+
+RMSE of eq. (15) in Ts at 2^17 frames on Gaussian input flat to 0.2 fs. Estimators marked unstable lose
+the sign of their sensitivity for some tones between 0.02 and 0.24 fs, so a loop built on them diverges
+on those tones. Tone-safe estimators keep at least 0.1 and at most 10 times the sensitivity of the
+lag-1 tracker in every mode for every tone in that range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimator
+     - K = 4
+     - K = 8
+     - K = 16
+     - K = 32
+   * - design review formula sqrt((K + 1) / (12 N))
+     - 0.0018
+     - 0.0024
+     - 0.0033
+     - 0.0046
+   * - lag 1, gains known (eq. (13) noise is 0.923 times this)
+     - 0.0018
+     - 0.0019
+     - 0.0041
+     - 0.0074
+   * - lag 1, blind
+     - 0.0030
+     - 0.0032
+     - 0.0041
+     - 0.0058
+   * - lags 1 and 2, w2 = +0.5, gains known
+     - 0.0028
+     - 0.0028
+     - 0.0053
+     - 0.0093
+   * - lags 1 and 2, w2 = +0.5, blind
+     - 0.0034
+     - 0.0037
+     - 0.0048
+     - 0.0068
+   * - signed lags 1 and 2, gains known (unstable)
+     - 0.0001
+     - 0.0008
+     - 0.0011
+     - 0.0022
+   * - signed lags 1 to 3, gains known (unstable)
+     - 0.0000
+     - 0.0004
+     - 0.0005
+     - 0.0010
+   * - signed lags 1 to 3, blind (unstable)
+     - 0.0001
+     - 0.0023
+     - 0.0026
+     - 0.0028
+   * - signed lags 1 to 3, blind, tone-safe
+     - 0.0019
+     - 0.0025
+     - 0.0027
+     - 0.0033
+   * - stencil, lags 1 to 3, 2 positions, blind, tone-safe (recommended)
+     - 0.0018
+     - 0.0023
+     - 0.0026
+     - 0.0030
+   * - the same with the robust weights
+     - 0.0024
+     - 0.0024
+     - 0.0026
+     - 0.0033
+   * - stencil, lags 1 to 6, 3 positions, blind, tone-safe
+     - 0.0011
+     - 0.0020
+     - 0.0023
+     - 0.0028
+   * - MSD of the fourth difference of z, lags 1 and 2, blind (unstable)
+     - 0.0004
+     - 0.0014
+     - 0.0024
+     - 0.0024
+   * - any per-mode weights on lags 0 to 4, blind (bound, stability not imposed)
+     - 0.0000
+     - 0.0006
+     - 0.0014
+     - 0.0016
+
+What the figures say about the two reviews:
+
+- The lag-1 floor is not sqrt((K + 1) / (12 N)). Neighboring differences of this input are strongly
+  correlated, which raises the floor at K = 32 to 0.0074 Ts (gains known) and lowers it at K = 8 to
+  0.0019 Ts, because the correlation adds noise to slow spatial modes and removes it from fast ones.
+  The mechanism named by the second review is right, but its 0.010 Ts at K = 32 is too high.
+- Adding the lag-2 imbalance with a positive weight never helps. For w2 from 0.01 to 2 the best RMSE
+  is 0.5% to 2.3% above lag 1 alone, for every K, known or blind gains.
+- Signed weights do cancel self-noise. With known gains, w2 = -0.16 brings K = 32 from 0.0074 to
+  0.0022 Ts, and (1, -0.235, 0.034) on lags 1 to 3 to 0.0010 Ts. The negative lag-2 weight makes the
+  combined difference blind to the low-frequency part of the input, where neighbor differences are
+  nearly identical and carry noise but little skew information. With w2 below -1/8 the low spatial
+  modes lose their sign for low tones (below about 0.1 fs at w2 = -0.16), which is why the best signed
+  sets are unstable.
+- Blind gain estimation takes most of that improvement back. Channel powers carry self-noise too, and
+  the gain loop passes it into any gain-sensitive estimator. The normalized form is gain-free, and the
+  figures marked blind use it.
+- Per-mode weights (a full spatial solve) on lags 0 to 4 would reach 0.0016 Ts at K = 32, but that
+  bound ignores the tone constraint.
+
+Monte Carlo figures
+-------------------
+
+RMS over 24 seeds per K, all impairments, 2^17 frames in total. Trackers spend 2^12 frames letting the
+gain loop settle, run two passes of eq. (13) on 2^13 frames each, apply the result as an exact analog
+trim (the trim split is not modeled), and track for the rest with W = 256 frames, eq. (11) at
+beta = 2^-8, and a loop gain halved each time the window count doubles. The model asserts that the
+lag-1 tracker with a ring update and every tracker with a ring and FIR update agree with the theory of
+the same run within 4 sigma plus 30% in mean square. The other trackers are shown for contrast and
+are not expected to agree. A local update or a ring update alone leaves the spatial modes converging
+at different rates, and a gain-sensitive estimator under a running gain loop sees gain noise that
+depends on both loops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - K = 4
+     - K = 8
+     - K = 16
+     - K = 32
+   * - eq. (13), one pass, gains known
+     - 0.0044
+     - 0.0045
+     - 0.0064
+     - 0.0080
+   * - eq. (13), one pass, uncorrected gains and offsets
+     - 0.0092
+     - 0.0124
+     - 0.0182
+     - 0.0272
+   * - eq. (13), one pass, blind
+     - 0.0047
+     - 0.0053
+     - 0.0059
+     - 0.0070
+   * - tracker lag 1, local update, gains known
+     - 0.0018
+     - 0.0028
+     - 0.0051
+     - 0.0131
+   * - tracker lag 1, ring update, gains known
+     - 0.0018
+     - 0.0021
+     - 0.0041
+     - 0.0090
+   * - tracker lag 1, ring update, gain loop
+     - 0.0028
+     - 0.0037
+     - 0.0061
+     - 0.0115
+   * - tracker signed lags 1 to 3, ring and FIR update, gains known
+     - 0.0001
+     - 0.0006
+     - 0.0007
+     - 0.0014
+   * - the same weights, gain loop
+     - 0.0021
+     - 0.0026
+     - 0.0031
+     - 0.0035
+   * - recommended tracker, gain loop
+     - 0.0017
+     - 0.0024
+     - 0.0033
+     - 0.0036
+   * - recommended structure with the robust weights, gain loop
+     - 0.0023
+     - 0.0027
+     - 0.0034
+     - 0.0042
+
+One pass of eq. (13) is limited by its own approximation on this input (it returns 0.923 times the
+skew), so acquisition needs at least two passes. The local update of the architecture, which integrates
+e_m directly, moves the slowest spatial mode about (pi / K)^2 times as fast as the fastest one, so
+within 2^17 frames it cannot average the slow modes at K = 32 (0.0131 against a floor of 0.0078 Ts).
+Solving the ring first removes that spread.
+
+Recommendation
+--------------
+
+MSD bank, per group and per channel c, in the window or recursive mode already specified:
+
+- C_l(c), the mean of (z[t] - z[t - l])^2 over samples t on channel c, for lags l = 1, 2 and 3, wrap
+  pairs included. This adds the lag-3 accumulators to the lag-1 and lag-2 ones. The 32-bit squares
+  and 48-bit accumulators keep their present widths.
+- P(c), the mean of z^2, and the mean of z, over the same window with the same recursion.
+
+Once per committed window, per group:
+
+- kappa_l = sum of C_l / (2 sum of P) for l = 1 to 3, on the shared divider, to at least 18 fraction
+  bits.
+- The normalized deviation D_l(c) = C_l(c) - kappa_l (P(c) + P(c - l)). Its mean is zero for every
+  stationary input once the skews are corrected, and it has no first-order gain term. At the floor it
+  is about 10^-3 of C, so it is formed at full accumulator precision and rounded only afterwards.
+- The error e_m = sum over l = 1 to 3 and k = 0 to 1 of w(l, k) (D_l(m - k) - D_l(m + l + k)),
+  divided by the group mean of C_1. Channel indices wrap around the group. The six weights are
+  registers per mode.
+- The update u = F(R(e)). R solves the ring, 2 r_m - r_(m-1) - r_(m+1) = e_m with zero mean. With S1
+  the cyclic prefix sum of e and S2 that of S1, each less its own mean, r_m = -S2_(m-1), so R costs
+  2K adds and two shifts. F is a symmetric 5-tap FIR across the channel ring with 3 coefficients per
+  mode. Then d_m += mu u_m, with mu halved each time the window count doubles, and the common-mode
+  leakage and anti-windup of the architecture.
+- Acquisition keeps eq. (13) on the lag-1 MSDs, with at least two passes before tracking starts.
+
+Default weights (element (l, k) pairs the lag-l MSD ending k channels left of m with its mirror):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - K
+     - (1,0)
+     - (1,1)
+     - (2,0)
+     - (2,1)
+     - (3,0)
+     - (3,1)
+   * - 0.2 fs Gaussian
+     - 8
+     - 1
+     - 0.852
+     - -0.559
+     - -0.159
+     - 0.134
+     - 0.003
+   * - 0.2 fs Gaussian
+     - 16
+     - 1
+     - 0.849
+     - -0.537
+     - -0.107
+     - 0.104
+     - -0.006
+   * - 0.2 fs Gaussian
+     - 32
+     - 1
+     - 0.869
+     - -0.543
+     - -0.130
+     - 0.111
+     - 0.000
+   * - robust
+     - 8
+     - 1
+     - 0.916
+     - -0.517
+     - 0.000
+     - 0.037
+     - -0.019
+   * - robust
+     - 16
+     - 1
+     - 0.881
+     - -0.534
+     - -0.106
+     - 0.093
+     - -0.004
+   * - robust
+     - 32
+     - 1
+     - 0.884
+     - -0.530
+     - -0.104
+     - 0.089
+     - -0.003
+
+At K = 4 the positions alias around the ring and the search returns (1, -2.369, 1.194, 0, -0.566,
+0.566) for the 0.2 fs set and (1, -0.431, -0.195, 0, 0.038, -0.038) for the robust one. The two lag-1
+terms form a smoothed slope of the MSD profile across channel m, and the negative lag-2 and positive
+lag-3 terms make the combined difference high-pass, as explained above. The 0.2 fs set is tuned to the
+test input of the target and is worse than lag 1 on Gaussian input flat to 0.1 fs at K = 8 and 32
+(0.0089 and 0.0108 against 0.0054 and 0.0078 Ts). The robust set minimizes the summed ratio to lag 1
+over inputs flat to 0.1, 0.2 and 0.24 fs and is no worse than lag 1 on any of them. The coefficients
+of F follow from the weights and are printed by the model.
+
+Against the target of 0.002 Ts at 2^17 frames (theory of the best tone-safe blind estimator, and the
+measured recommended tracker):
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Best tone-safe, theory
+     - Recommended, theory
+     - Recommended, measured
+     - Target
+   * - 4
+     - 0.0011
+     - 0.0018
+     - 0.0017
+     - met
+   * - 8
+     - 0.0020 (0.00203)
+     - 0.0023
+     - 0.0024
+     - missed
+   * - 16
+     - 0.0023
+     - 0.0026
+     - 0.0033
+     - missed
+   * - 32
+     - 0.0028
+     - 0.0030
+     - 0.0036
+     - missed
+
+No estimator that we found to be stable on tones and blind to gains meets 0.002 Ts at K = 8, 16 or 32
+within 2^17 frames. Because the floor falls as 1 / sqrt(N), the recommended tracker would need about
+1.3 times (K = 8), 1.7 times (K = 16) and 2.3 times (K = 32) as many frames.

@@ -1,0 +1,964 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+import time
+from multiprocessing import Pool
+
+# Worker processes share the cores, so BLAS must not start threads of its own.
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
+
+sys.dont_write_bytecode = True  # keep dv/ free of build products
+import tic_signals as signals  # noqa: E402
+
+# EXPERIMENT 1, TABLE I
+TABLE1_SKEWS = np.array([0.0, -0.06, 0.06, 0.03])
+TABLE1_ESTIMATES = np.array([0.0, -0.0577, 0.0595, 0.0307])
+TABLE1_FREQ = 0.1
+TABLE1_FRAMES = 2048
+TABLE1_BETA = 0.04
+TABLE1_TOLERANCE = 0.003
+TABLE1_PHASES = 16
+
+# TARGET
+FRAMES = 1 << 17
+TARGET = 0.002
+WAYS = (4, 8, 16, 32)
+TONES = np.arange(0.02, 0.2401, 0.005)
+
+# SKEW CORRECTOR TAPS (doc/interface.rst)
+D1_TAPS = np.array([13888, -4133, 1054, -148]) / 2**14
+D2_CENTRE = -48192 / 2**14
+D2_TAPS = np.array([27477, -3953, 633, -61]) / 2**14
+D_REACH = len(D1_TAPS)
+
+# LOOP SCHEDULE
+SETTLE_FRAMES = 1 << 12
+ACQ_FRAMES = 1 << 13
+ACQ_PASSES = 2
+WINDOW = 256
+BETA_SHIFT = 8
+LEAK = 2.0**-4
+
+# SEARCH
+STABLE_FLOOR = 0.1  # slowest mode of any tone against the lag-1 tracker
+STABLE_CEILING = 10.0
+SPREAD_CUTOFFS = (0.1, 0.2, 0.24)
+FOURTH_DIFFERENCE = {-2: 1.0, -1: -4.0, 0: 6.0, 1: -4.0, 2: 1.0}
+LOOP_ALLOWANCE = 0.3  # MSE excess allowed for gear-shifted loop gain and the acquisition prior
+MODEL_FLOOR = 2e-4  # Ts, fractional-delay and derivative filter limits of the model itself
+SEEDS_FULL = tuple(range(101, 125))
+SEEDS_QUICK = tuple(range(1, 65))
+QUICK_WAYS = 8
+QUICK_FRAMES = 1 << 12
+
+
+class CheckError(Exception):
+    pass
+
+
+def check(condition, message):
+    if not condition:
+        raise CheckError(message)
+
+
+# PAPER ESTIMATOR
+
+
+def pair_squares(frames, lag=1):
+    """(x[t] - x[t - lag])^2 per frame and pair, frame 0 being context only. Pair c ends on channel c."""
+    ways = frames.shape[1]
+    check(lag <= ways, f"lag {lag} needs more than one context frame at K = {ways}")
+    stream = frames.ravel()
+    diff = stream[ways:] - stream[ways - lag : len(stream) - lag]
+    return (diff**2).reshape(-1, ways)
+
+
+def recursive_mean(values, beta, start=None):
+    """Eq. (11) run over the rows of values, from start (zero when absent)."""
+    count = len(values)
+    weights = beta * (1.0 - beta) ** np.arange(count - 1, -1, -1)
+    state = 0.0 if start is None else start
+    return (1.0 - beta) ** count * state + weights @ values
+
+
+def solve_skews(msd, sigma2, reference=0):
+    """Eq. (13) with the noise term clamped at zero, skews relative to the reference channel."""
+    ways = len(msd)
+    excess = msd - 2.0 * sigma2
+    clamps = int(np.sum(excess < 0))
+    root = np.sqrt(np.maximum(excess, 0.0))
+    order = (reference + 1 + np.arange(ways)) % ways
+    partial = np.empty(ways)
+    partial[order] = np.cumsum(root[order])
+    steps = (np.arange(ways) - reference) % ways
+    skews = partial / root.mean() - steps
+    skews[reference] = 0.0
+    return skews, clamps
+
+
+def relative_rmse(estimate, truth, reference=0):
+    """Eq. (15) over every channel but the reference."""
+    error = (estimate - estimate[reference]) - (truth - truth[reference])
+    keep = np.arange(len(truth)) != reference
+    return float(np.sqrt(np.mean(error[keep] ** 2)))
+
+
+# EXPERIMENT 1
+
+
+def experiment1():
+    ways = len(TABLE1_SKEWS)
+    omega = 2 * np.pi * TABLE1_FREQ
+    ripple = TABLE1_BETA / abs(1 - (1 - TABLE1_BETA) * np.exp(-2j * omega * ways))
+    block_all = []
+    recursive_all = []
+    worst_ripple = 0.0
+    for phase in 2 * np.pi * np.arange(TABLE1_PHASES) / TABLE1_PHASES:
+        frames = signals.tone_frames(ways, TABLE1_FRAMES + 1, TABLE1_SKEWS, TABLE1_FREQ, phase=phase)
+        squares = pair_squares(frames)
+        block = squares.mean(0)
+        recursive = recursive_mean(squares, TABLE1_BETA)
+        worst_ripple = max(worst_ripple, np.max(np.abs(recursive / block - 1)))
+        block_all.append(solve_skews(block, 0.0)[0])
+        recursive_all.append(solve_skews(recursive, 0.0)[0])
+    block_all = np.array(block_all)
+    recursive_all = np.array(recursive_all)
+
+    print("Experiment 1: 4-way, fin = 0.1 fs, N = 2048, beta = 0.04, noise-free, Ts units")
+    print(f"{'':34s}" + "".join(f"{'ADC ' + str(m):>10s}" for m in range(ways)))
+    rows = [
+        ("true skew", TABLE1_SKEWS),
+        ("Table I estimate", TABLE1_ESTIMATES),
+        ("eq. (10) block, phase 0", block_all[0]),
+        ("eq. (11) recursive, phase 0", recursive_all[0]),
+        ("eq. (10) block, phase min", block_all.min(0)),
+        ("eq. (10) block, phase max", block_all.max(0)),
+        ("eq. (11) recursive, phase mean", recursive_all.mean(0)),
+        ("eq. (11) recursive, phase min", recursive_all.min(0)),
+        ("eq. (11) recursive, phase max", recursive_all.max(0)),
+    ]
+    for label, values in rows:
+        print(f"{label:34s}" + "".join(f"{value:10.4f}" for value in values))
+    block_error = np.abs(block_all - TABLE1_ESTIMATES).max()
+    mean_error = np.abs(recursive_all.mean(0) - TABLE1_ESTIMATES).max()
+    print(
+        f"largest distance from Table I: block {block_error:.4f} at any of {TABLE1_PHASES} tone phases, "
+        f"recursive phase mean {mean_error:.4f} (tolerance {TABLE1_TOLERANCE})"
+    )
+    print(
+        f"recursive MSD ripple {worst_ripple:.4f} of the block value, "
+        f"bound beta / |1 - (1 - beta) exp(-j 2 w K)| = {ripple:.4f}"
+    )
+    check(block_error <= TABLE1_TOLERANCE, f"eq. (10) estimate is {block_error:.4f} Ts from Table I")
+    check(mean_error <= TABLE1_TOLERANCE, f"eq. (11) phase mean is {mean_error:.4f} Ts from Table I")
+    check(worst_ripple <= 1.001 * ripple, f"eq. (11) ripple {worst_ripple:.4f} exceeds its bound {ripple:.4f}")
+    print()
+
+
+# INPUT MODELS
+
+
+class InputModel:
+    """Stationary input of unit signal power plus a white floor, by its autocorrelation."""
+
+    def __init__(self, taps=None, freq=None, floor=1e-6, grid=1 << 16):
+        self.floor = floor
+        self.tone = freq
+        if freq is None:
+            response = np.fft.fft(taps, grid)
+            self.power = np.abs(response) ** 2
+            self.power /= self.power.mean()
+            self.freq = np.fft.fftfreq(grid)
+            self.lags = np.real(np.fft.ifft(self.power))
+            self.reach = len(taps)
+
+    def corr(self, lag):
+        lag = np.asarray(lag)
+        if self.tone is not None:
+            return np.cos(2 * np.pi * self.tone * lag) + self.floor * (lag == 0)
+        return self.lags[lag.astype(int) % len(self.lags)] + self.floor * (lag == 0)
+
+    def corr_at(self, lag):
+        """Signal autocorrelation at real lags."""
+        lag = np.asarray(lag, float)
+        if self.tone is not None:
+            return np.cos(2 * np.pi * self.tone * lag)
+        return (self.power * np.cos(2 * np.pi * np.multiply.outer(lag, self.freq))).mean(-1)
+
+    def slope(self, lag):
+        lag = np.asarray(lag, float)
+        if self.tone is not None:
+            omega = 2 * np.pi * self.tone
+            return -omega * np.sin(omega * lag)
+        phase = 2 * np.pi * np.multiply.outer(lag, self.freq)
+        return (-(2 * np.pi * self.freq) * self.power * np.sin(phase)).mean(-1)
+
+    def msd(self, lag=1):
+        return 2.0 * (self.corr(0) - self.corr(lag))
+
+
+def gaussian_model(cutoff=signals.LOWPASS_CUTOFF):
+    rms = signals.GAUSSIAN_RMS
+    floor = (signals.noise_rms_for_snr(rms) ** 2 + 1.0 / 12.0) / rms**2
+    return InputModel(taps=signals.lowpass_taps(cutoff=cutoff), floor=floor)
+
+
+# QUADRATIC FORMS
+# An estimator of channel m is a quadratic form in x[m + a] x[m + b], a and b within +-half, averaged
+# over the frames. Forms are symmetric matrices indexed by a + half.
+
+
+def product_form(half, a, b):
+    form = np.zeros((2 * half + 1, 2 * half + 1))
+    form[half + a, half + b] += 0.5
+    form[half + b, half + a] += 0.5
+    return form
+
+
+def vector_msd_form(half, left, right):
+    vector = np.zeros(2 * half + 1)
+    for offset, coef in left.items():
+        vector[half + offset] += coef
+    for offset, coef in right.items():
+        vector[half + offset] -= coef
+    return np.outer(vector, vector)
+
+
+def msd_form(half, low, high, prefilter=None):
+    """Squared difference of the samples (or prefiltered samples) at offsets high and low."""
+    prefilter = {0: 1.0} if prefilter is None else prefilter
+    high_taps = {high + offset: coef for offset, coef in prefilter.items()}
+    low_taps = {low + offset: coef for offset, coef in prefilter.items()}
+    return vector_msd_form(half, high_taps, low_taps)
+
+
+def gain_invariant(form, model, half):
+    """Replace the power terms so that channel gains drop out at first order (what kappa does in hardware)."""
+    offsets = np.arange(-half, half + 1)
+    corr = model.corr(offsets[None, :] - offsets[:, None])
+    gain = 2.0 * (form * corr).sum(1)
+    return form - np.diag(gain) / (2.0 * model.corr(0))
+
+
+def stencil_elements(lags, taps):
+    """Element (l, k): the pair of lag l ending k channels left of m, minus the one starting k channels right."""
+    return [(lag, shift) for lag in range(1, lags + 1) for shift in range(taps)]
+
+
+def stencil_forms(elements, model, blind, prefilter=None):
+    reach = max(abs(offset) for offset in (prefilter or {0: 1.0}))
+    half = max(lag + shift for lag, shift in elements) + reach
+    forms = []
+    for lag, shift in elements:
+        form = msd_form(half, -shift - lag, -shift, prefilter) - msd_form(half, shift, shift + lag, prefilter)
+        forms.append(gain_invariant(form, model, half) if blind else form)
+    return forms, half
+
+
+def mode_phases(ways, half):
+    nus = 2 * np.pi * np.arange(1, ways) / ways
+    return np.exp(1j * np.outer(nus, np.arange(-half, half + 1))), nus
+
+
+def sensitivities(forms, half, ways, model):
+    """d E[e_m] / d skew per spatial mode, and the same for gain."""
+    offsets = np.arange(-half, half + 1)
+    spacing = offsets[None, :] - offsets[:, None]
+    slope = model.slope(spacing)
+    corr = model.corr_at(spacing)
+    phase, _ = mode_phases(ways, half)
+    skew = np.zeros((ways - 1, len(forms)), complex)
+    gain = np.zeros((ways - 1, len(forms)), complex)
+    for index, form in enumerate(forms):
+        weighted = form * slope
+        skew[:, index] = phase @ weighted.sum(0) - phase @ weighted.sum(1)
+        weighted = form * corr
+        gain[:, index] = phase @ weighted.sum(0) + phase @ weighted.sum(1)
+    return skew, gain
+
+
+def noise_spectra(forms, half, ways, frames, model):
+    """Cross-spectra of the forms over the spatial modes, for N frames of Gaussian input."""
+    offsets = np.arange(-half, half + 1)
+    reach = model.reach + 2 * half
+    shifts = np.arange(-reach, reach + 1)
+    corr = model.corr(shifts[:, None, None] + offsets[None, None, :] - offsets[None, :, None])
+    products = [np.einsum("ab,dbc->dac", form, corr) for form in forms]
+    count = len(forms)
+    lagged = np.zeros((count, count, len(shifts)))
+    for i in range(count):
+        for j in range(count):
+            lagged[i, j] = 2.0 * np.einsum("dac,dac->d", corr, products[i] @ forms[j])
+    _, nus = mode_phases(ways, half)
+    return np.einsum("ijd,nd->nij", lagged, np.exp(1j * np.outer(nus, shifts))) / frames
+
+
+def mode_variances(weights, spectra, skew):
+    gain = skew @ weights
+    return np.real(np.einsum("i,nij,j->n", weights, spectra, weights)) / np.abs(gain) ** 2
+
+
+def local_rmse(weights, spectra, skew, ways):
+    """Eq. (15) RMSE of a tracker that nulls sum_i w_i e_i, from its per-mode variances."""
+    return float(np.sqrt(2.0 / (ways - 1) * mode_variances(weights, spectra, skew).sum()))
+
+
+def bound_rmse(spectra, skew, gain, ways):
+    """Best unbiased combination per spatial mode, channel gains unknown."""
+    total = 0.0
+    for mode in range(ways - 1):
+        design = np.stack([skew[mode], gain[mode]], 1)
+        fisher = design.conj().T @ np.linalg.pinv(spectra[mode], rcond=1e-13, hermitian=True) @ design
+        total += np.real(np.linalg.inv(fisher)[0, 0])
+    return float(np.sqrt(2.0 / (ways - 1) * total))
+
+
+def relative_covariance(variances, ways, reference=0):
+    """Covariance of (error_m - error_ref), m != ref, from per-mode variances."""
+    nus = 2 * np.pi * np.arange(1, ways) / ways
+    lag = np.arange(ways)
+    circ = np.real(np.exp(1j * np.outer(lag, nus)) @ variances) / ways
+    keep = np.array([m for m in range(ways) if m != reference])
+    diff = (keep[:, None] - keep[None, :]) % ways
+    to_ref = (keep - reference) % ways
+    return circ[diff] - circ[to_ref][:, None] - circ[to_ref][None, :] + circ[0]
+
+
+def tone_sensitivities(forms, half, ways, freqs):
+    rows = [np.real(sensitivities(forms, half, ways, InputModel(freq=freq))[0]) for freq in freqs]
+    return np.concatenate(rows)
+
+
+# WEIGHT SEARCH
+
+
+def search_weights(inputs, start, rows, alpha, beta):
+    """Minimise the summed local MSE over inputs, each (spectra, skew) scaled by its value at start,
+    subject to alpha <= rows w / rows start <= beta (log barrier, BFGS)."""
+    inputs = [(np.real(spectra), np.real(skew)) for spectra, skew in inputs]
+    reference = rows @ start
+    limits = np.concatenate([rows, -rows])
+    bounds = np.concatenate([alpha * reference, -beta * reference])
+
+    def single(weights, spectra, skew):
+        return (np.einsum("i,nij,j->n", weights, spectra, weights) / (skew @ weights) ** 2).sum()
+
+    def single_gradient(weights, spectra, skew):
+        quad = np.einsum("i,nij,j->n", weights, spectra, weights)
+        gain = skew @ weights
+        direct = 2 * np.einsum("nij,j->ni", spectra, weights) / gain[:, None] ** 2
+        return (direct - 2 * (quad / gain**3)[:, None] * skew).sum(0)
+
+    norms = [single(start, spectra, skew) for spectra, skew in inputs]
+
+    def cost(weights):
+        return sum(single(weights, *pair) / norm for pair, norm in zip(inputs, norms))
+
+    def cost_gradient(weights):
+        return sum(single_gradient(weights, *pair) / norm for pair, norm in zip(inputs, norms))
+
+    weights = start.astype(float).copy()
+    scale = cost(weights)
+    barrier = 1e-2
+    for _ in range(12):
+
+        def total(point):
+            slack = limits @ point - bounds
+            if np.any(slack <= 0):
+                return np.inf
+            return cost(point) / scale - barrier * np.log(slack).mean()
+
+        def gradient(point):
+            slack = limits @ point - bounds
+            return cost_gradient(point) / scale - barrier * (limits / slack[:, None]).mean(0)
+
+        inverse = np.eye(len(weights)) * 1e-3
+        grad = gradient(weights)
+        value = total(weights)
+        for _ in range(400):
+            direction = -inverse @ grad
+            step = 1.0
+            while step > 1e-12:
+                trial = weights + step * direction
+                trial_value = total(trial)
+                if trial_value < value + 1e-4 * step * (grad @ direction):
+                    break
+                step /= 2
+            if step <= 1e-12:
+                break
+            trial_grad = gradient(trial)
+            moved = trial - weights
+            change = trial_grad - grad
+            if moved @ change > 1e-20:
+                rho = 1.0 / (moved @ change)
+                eye = np.eye(len(weights))
+                inverse = (eye - rho * np.outer(moved, change)) @ inverse @ (eye - rho * np.outer(change, moved))
+                inverse += rho * np.outer(moved, moved)
+            weights, grad, value = trial, trial_grad, trial_value
+            if abs(step * (grad @ direction)) < 1e-12:
+                break
+        barrier /= 4
+    largest = np.abs(weights).max()
+    return weights / (abs(weights[0]) if abs(weights[0]) > 1e-3 * largest else largest)
+
+
+# ESTIMATOR VARIANTS
+
+
+class Variant:
+    """Tracker error e_m = sum over elements (l, k) of w * (C_l[m - k] - C_l[m + l + k]) / mean C_1."""
+
+    def __init__(self, name, elements, weights, blind, prefilter=None):
+        self.name = name
+        self.elements = list(elements)
+        self.weights = np.asarray(weights, float)
+        self.blind = blind
+        self.prefilter = prefilter
+        self.theory = {}
+        self.stable = None
+        self.modes = {}
+
+    def describe(self):
+        terms = [f"{weight:+.3f} ({lag},{shift})" for (lag, shift), weight in zip(self.elements, self.weights)]
+        return " ".join(terms)
+
+
+def analyse_variant(variant, ways, model, frames=FRAMES):
+    forms, half = stencil_forms(variant.elements, model, variant.blind, variant.prefilter)
+    spectra = noise_spectra(forms, half, ways, frames, model)
+    skew, gain = sensitivities(forms, half, ways, model)
+    return forms, half, spectra, skew, gain
+
+
+def evaluate_variant(variant, ways, model):
+    forms, half, spectra, skew, _ = analyse_variant(variant, ways, model)
+    variant.theory[ways] = local_rmse(variant.weights, spectra, skew, ways)
+    loop = np.real(skew @ variant.weights) / model.msd()
+    variant.modes[ways] = loop
+    base_forms, base_half = stencil_forms([(1, 0)], model, variant.blind, variant.prefilter)
+    reference = tone_sensitivities(base_forms, base_half, ways, TONES)[:, 0]
+    ratio = tone_sensitivities(forms, half, ways, TONES) @ variant.weights / reference
+    stable = bool(ratio.min() > 0)
+    variant.stable = stable if variant.stable is None else (variant.stable and stable)
+    return variant.theory[ways]
+
+
+def searched_variant(name, lags, taps, blind, ways, models, tone_safe, prefilter=None):
+    """Weights that minimise the RMSE on the first model, or the sum of RMSE^2 ratios to lag 1 over all."""
+    elements = stencil_elements(lags, taps)
+    probe = Variant(name, elements, np.eye(len(elements))[0], blind, prefilter)
+    inputs = []
+    for model in models:
+        forms, half, spectra, skew, _ = analyse_variant(probe, ways, model)
+        inputs.append((spectra, skew))
+    start = np.eye(len(elements))[0]
+    gaussian = np.concatenate([np.real(skew) for _, skew in inputs])
+    if tone_safe:
+        rows = np.concatenate([tone_sensitivities(forms, half, ways, TONES), gaussian])
+        weights = search_weights(inputs, start, rows, STABLE_FLOOR, STABLE_CEILING)
+    else:
+        weights = search_weights(inputs, start, gaussian, 0.02, 50.0)
+    return Variant(name, elements, weights, blind, prefilter)
+
+
+# THEORY TABLES
+
+
+def theory_section(model):
+    print("Theory: skew RMSE per eq. (15) at 2^17 frames, Gaussian input flat to 0.2 fs, Ts units")
+    kappa = -model.slope(1.0) / model.msd()
+    print(f"eq. (9) scale on this input: {kappa:.3f} (its estimate is {kappa:.3f} times the true skew)")
+    fixed = {
+        "lag 1, gains known": Variant("lag 1, gains known", [(1, 0)], [1.0], False),
+        "lag 1, blind": Variant("lag 1, blind", [(1, 0)], [1.0], True),
+    }
+    for weight in (0.25, 0.5, 1.0):
+        for blind in (False, True):
+            label = f"lags 1+2, w2 = +{weight:g}, " + ("blind" if blind else "gains known")
+            fixed[label] = Variant(label, [(1, 0), (2, 0)], [1.0, weight], blind)
+
+    searched = {}
+    bounds = {}
+    spread_models = [gaussian_model(cutoff) for cutoff in SPREAD_CUTOFFS]
+    for ways in WAYS:
+        print(f"  searching weights for K = {ways}", flush=True)
+        for variant in fixed.values():
+            evaluate_variant(variant, ways, model)
+        plans = [
+            ("signed lags 1-2, gains known", 2, 1, False, False, None),
+            ("signed lags 1-3, gains known", 3, 1, False, False, None),
+            ("signed lags 1-2, blind", 2, 1, True, False, None),
+            ("signed lags 1-3, blind", 3, 1, True, False, None),
+            ("signed lags 1-3, blind, tone-safe", 3, 1, True, True, None),
+            ("stencil lags 1-3 x 2, blind, tone-safe", 3, 2, True, True, None),
+            ("stencil lags 1-3 x 2, blind, tone-safe, robust", 3, 2, True, True, None),
+            ("stencil lags 1-4 x 3, blind, tone-safe", 4, 3, True, True, None),
+            ("stencil lags 1-6 x 3, blind, tone-safe", 6, 3, True, True, None),
+            ("stencil lags 1-4 x 3, blind", 4, 3, True, False, None),
+            ("4th-difference prefilter, lags 1-2, blind", 2, 1, True, False, FOURTH_DIFFERENCE),
+        ]
+        for name, lags, taps, blind, tone_safe, prefilter in plans:
+            models = spread_models if name.endswith("robust") else [model]
+            variant = searched_variant(name, lags, taps, blind, ways, models, tone_safe, prefilter)
+            evaluate_variant(variant, ways, model)
+            searched.setdefault(name, {})[ways] = variant
+        for lags in (2, 4):
+            half = lags
+            forms = [product_form(half, 0, -lag) for lag in range(lags + 1)]
+            spectra = noise_spectra(forms, half, ways, FRAMES, model)
+            skew, gain = sensitivities(forms, half, ways, model)
+            label = f"bound, any weights on lags 0-{lags}, blind"
+            bounds.setdefault(label, {})[ways] = bound_rmse(spectra, skew, gain, ways)
+
+    scan = {}
+    for blind in (False, True):
+        for ways in WAYS:
+            probe = Variant("scan", [(1, 0), (2, 0)], [1.0, 0.0], blind)
+            _, _, spectra, skew, _ = analyse_variant(probe, ways, model)
+            base = local_rmse(np.array([1.0, 0.0]), spectra, skew, ways)
+            grid = np.linspace(0.01, 2.0, 200)
+            best = min(local_rmse(np.array([1.0, weight]), spectra, skew, ways) for weight in grid)
+            scan.setdefault(blind, []).append(best / base)
+
+    def row(label, values, note=""):
+        cells = "".join(" " * 10 if value is None else f"{value:10.4f}" for value in values)
+        print(f"{label:48s}" + cells + f"  {note}")
+
+    print(f"{'':48s}" + "".join(f"{'K = ' + str(ways):>10s}" for ways in WAYS))
+    row("design review, sqrt((K+1)/(12N))", [np.sqrt((ways + 1) / (12 * FRAMES)) for ways in WAYS])
+    row("second review, at K = 32", [None, None, None, 0.010])
+    lag1 = fixed["lag 1, gains known"]
+    row("eq. (13) open loop, one pass, noise only", [kappa * lag1.theory[ways] for ways in WAYS])
+    for variant in fixed.values():
+        row(variant.name, [variant.theory[ways] for ways in WAYS], "" if variant.stable else "unstable on some tones")
+    for name, per_way in searched.items():
+        stable = all(variant.stable for variant in per_way.values())
+        row(name, [per_way[ways].theory[ways] for ways in WAYS], "" if stable else "unstable on some tones")
+    for name, per_way in bounds.items():
+        row(name, [per_way[ways] for ways in WAYS], "per-mode weights")
+    for blind in (False, True):
+        row("lags 1+2, best w2 in 0.01..2 / lag 1, " + ("blind" if blind else "gains known"), scan[blind], "ratio")
+    print()
+
+    print("Searched weights, element (l,k) = pair of lag l ending k channels left of m minus its mirror")
+    for name, per_way in searched.items():
+        for ways in WAYS:
+            print(f"  {name}, K = {ways}: {per_way[ways].describe()}")
+    print()
+    return fixed, searched
+
+
+def robustness_section(searched, names):
+    print("Searched weights on other Gaussian inputs (theory, 2^17 frames), RMSE with lag 1 blind in brackets")
+    for name in names:
+        print(f"  {name}")
+        for cutoff in SPREAD_CUTOFFS:
+            model = gaussian_model(cutoff)
+            cells = []
+            for ways in WAYS:
+                chosen = searched[name][ways]
+                variant = Variant(chosen.name, chosen.elements, chosen.weights, chosen.blind)
+                base = Variant("lag 1, blind", [(1, 0)], [1.0], True)
+                new = evaluate_variant(variant, ways, model)
+                old = evaluate_variant(base, ways, model)
+                cells.append(f"K = {ways} {new:.5f} ({old:.5f})")
+            print(f"    flat to {cutoff:.2f} fs: " + ", ".join(cells))
+    print()
+
+
+# MONTE CARLO
+
+
+def make_case(ways, frames, seed, skewed=True):
+    rng = np.random.default_rng(seed)
+    skews, gains, offsets = signals.random_mismatch(ways, rng)
+    if not skewed:
+        skews = np.zeros(ways)
+    case = {
+        "seed": seed,
+        "skews": skews,
+        "gains": gains,
+        "offsets": offsets,
+        "noise": signals.noise_rms_for_snr(signals.GAUSSIAN_RMS),
+    }
+    case["sigma2"] = case["noise"] ** 2 + 1.0 / 12.0
+    case["codes"] = segment(case, frames, skews, 0)
+    return case
+
+
+SEGMENTS = {}
+
+
+def segment(case, frames, skews, stream):
+    """frames + 2 frames of converter output with the instants at skews (one context frame each side)."""
+    key = (case["seed"], stream, frames, np.asarray(skews).tobytes())
+    if key not in SEGMENTS:
+        SEGMENTS[key] = make_segment(case, frames, skews, stream)
+    return SEGMENTS[key]
+
+
+def make_segment(case, frames, skews, stream):
+    rng = np.random.default_rng([case["seed"], stream])
+    ways = len(skews)
+    values = signals.gaussian_frames(ways, frames + 2, skews, rng, rms=signals.GAUSSIAN_RMS)
+    codes, _ = signals.converter(values, case["gains"], case["offsets"], case["noise"], rng)
+    return codes.astype(float)
+
+
+def ideal_correction(frames, case):
+    return (frames - case["offsets"]) / (1.0 + case["gains"])
+
+
+def equalized_correction(frames):
+    centred = frames - frames.mean(0)
+    power = (centred**2).mean(0)
+    return centred * np.sqrt(power.mean() / power)
+
+
+def skew_correct(stream, skew):
+    """z = y - d D1(y) + d^2/2 D2(y) on a time-ordered stream with D_REACH context samples on each side."""
+    count = len(stream) - 2 * D_REACH
+    centre = stream[D_REACH : D_REACH + count]
+    first = np.zeros(count)
+    second = D2_CENTRE * centre
+    for k in range(1, D_REACH + 1):
+        ahead = stream[D_REACH + k : D_REACH + k + count]
+        behind = stream[D_REACH - k : D_REACH - k + count]
+        first += D1_TAPS[k - 1] * (ahead - behind)
+        second += D2_TAPS[k - 1] * (ahead + behind)
+    return centre - skew * first + 0.5 * skew**2 * second
+
+
+def corrected_frames(codes, start, count, offsets, gains, skew):
+    """Frames start-1 to start+count-1 after offset, gain and skew correction (first one is context)."""
+    ways = codes.shape[1]
+    raw = ((codes[start - 2 : start + count + 1] - offsets) * gains).ravel()
+    stream = raw[ways - D_REACH : len(raw) - ways + D_REACH]
+    fixed = skew_correct(stream, np.tile(skew, count + 1))
+    return fixed.reshape(count + 1, ways)
+
+
+def ring_solve(error):
+    """Inverse of the circulant Laplacian 2 d_m - d_(m-1) - d_(m+1), zero mean (two ring sums in hardware)."""
+    ways = len(error)
+    laplacian = 2.0 - 2.0 * np.cos(2 * np.pi * np.arange(ways) / ways)
+    laplacian[0] = 1.0
+    spectrum = np.fft.fft(error) / laplacian
+    spectrum[0] = 0.0
+    return np.real(np.fft.ifft(spectrum))
+
+
+def open_loop(case, frames):
+    codes = case["codes"][1 : frames + 2]
+    results = {}
+    for label, data in (
+        ("eq. (13) one pass, gains known", ideal_correction(codes, case)),
+        ("eq. (13) one pass, uncorrected", codes),
+        ("eq. (13) one pass, blind", equalized_correction(codes)),
+    ):
+        estimate, _ = solve_skews(pair_squares(data).mean(0), case["sigma2"])
+        results[label] = relative_rmse(estimate, case["skews"]) ** 2
+    return results
+
+
+def tracker_error(variant, msd, power):
+    mean_first = msd[1].mean()
+    error = np.zeros(len(power))
+    for (lag, shift), weight in zip(variant.elements, variant.weights):
+        values = msd[lag]
+        if variant.blind:
+            kappa = msd[lag].sum() / (2.0 * power.sum())
+            values = values - kappa * (power + np.roll(power, lag))
+        error += weight * (np.roll(values, shift) - np.roll(values, -(lag + shift)))
+    return error / mean_first
+
+
+def ring_taps(variant, ways, taps=3):
+    """Symmetric spatial FIR (centre, +-1, +-2) that flattens the ring-solved sensitivity of a variant."""
+    nus = 2 * np.pi * np.arange(1, ways) / ways
+    target = (2.0 - 2.0 * np.cos(nus)) / variant.modes[ways]
+    basis = np.stack([np.ones_like(nus)] + [2 * np.cos(k * nus) for k in range(1, taps)], 1)
+    return np.linalg.lstsq(basis / target[:, None], np.ones_like(nus), rcond=None)[0]
+
+
+def update_gains(variant, ways, update):
+    """Per-mode gain of the preconditioned update, per Ts of skew."""
+    nus = 2 * np.pi * np.arange(1, ways) / ways
+    gains = variant.modes[ways].copy()
+    if update != "local":
+        gains /= 2.0 - 2.0 * np.cos(nus)
+    if update == "ring fir":
+        taps = ring_taps(variant, ways)
+        gains *= taps[0] + sum(2 * taps[k] * np.cos(k * nus) for k in range(1, len(taps)))
+    return gains
+
+
+def precondition(error, variant, update):
+    if update == "local":
+        return error
+    solved = ring_solve(error)
+    if update == "ring":
+        return solved
+    taps = ring_taps(variant, len(error))
+    return taps[0] * solved + sum(taps[k] * (np.roll(solved, k) + np.roll(solved, -k)) for k in range(1, len(taps)))
+
+
+def run_tracker(case, variant, blind_gains, update, prior, frames=FRAMES):
+    """Settle, ACQ_PASSES passes of eq. (13) applied as exact analog trims, then tracking."""
+    ways = len(case["skews"])
+    lags = max(lag for lag, _ in variant.elements)
+    gains_per_mode = update_gains(variant, ways, update)
+    lowest, highest = gains_per_mode.min(), gains_per_mode.max()
+    trim = np.zeros(ways)
+    skew = np.zeros(ways)
+    totals = np.zeros(ways)
+    squares = np.zeros(ways)
+    seen = 0
+
+    def gains_now():
+        if not blind_gains:
+            return case["offsets"], 1.0 / (1.0 + case["gains"])
+        mean = totals / seen
+        power = squares / seen - mean**2
+        return mean, np.sqrt(power.mean() / power)
+
+    def absorb(codes, first, count):
+        nonlocal totals, squares, seen
+        block = codes[first : first + count]
+        totals = totals + block.sum(0)
+        squares = squares + (block**2).sum(0)
+        seen += count
+
+    # SETTLE
+    codes = case["codes"]
+    absorb(codes, 1, SETTLE_FRAMES)
+    position = 1 + SETTLE_FRAMES
+
+    # ACQUISITION
+    for index in range(ACQ_PASSES):
+        if index:
+            codes = segment(case, ACQ_FRAMES, case["skews"] - trim, 10 + index)
+            position = 1
+        offsets, gains = gains_now()
+        data = corrected_frames(codes, position + 1, ACQ_FRAMES - 1, offsets, gains, skew)
+        estimate, _ = solve_skews(pair_squares(data).mean(0), case["sigma2"])
+        trim = trim + estimate
+        absorb(codes, position, ACQ_FRAMES)
+
+    # TRACKING
+    remaining = frames - SETTLE_FRAMES - ACQ_PASSES * ACQ_FRAMES
+    codes = segment(case, remaining, case["skews"] - trim, 20)
+    position = 2
+    beta = 2.0**-BETA_SHIFT
+    msd = None
+    power = None
+    used = prior
+    while position + WINDOW <= remaining + 1:
+        offsets, gains = gains_now()
+        data = corrected_frames(codes, position, WINDOW, offsets, gains, skew)
+        window_msd = {lag: pair_squares(data, lag) for lag in range(1, lags + 1)}
+        window_power = data[1:] ** 2
+        if msd is None:
+            msd = {lag: values.mean(0) for lag, values in window_msd.items()}
+            power = window_power.mean(0)
+        else:
+            msd = {lag: recursive_mean(values, beta, msd[lag]) for lag, values in window_msd.items()}
+            power = recursive_mean(window_power, beta, power)
+            used += 1
+            step = min(0.5 / highest, 1.0 / (lowest * used))
+            step = 2.0 ** np.round(np.log2(step))
+            error = tracker_error(variant, msd, power)
+            skew = skew + step * precondition(error, variant, update)
+            skew = skew - LEAK * skew.mean()
+        absorb(codes, position, WINDOW)
+        position += WINDOW
+    return relative_rmse(trim + skew, case["skews"]) ** 2
+
+
+def monte_carlo_task(arguments):
+    ways, seed, trackers = arguments
+    SEGMENTS.clear()
+    case = make_case(ways, FRAMES, seed)
+    results = open_loop(case, FRAMES)
+    for label, variant, blind_gains, update, prior in trackers:
+        results[label] = run_tracker(case, variant, blind_gains, update, prior)
+    return ways, results
+
+
+def monte_carlo_section(fixed, searched, recommended_name, model, workers):
+    print(f"Monte Carlo: {len(SEEDS_FULL)} seeds per K, 2^17 frames, all impairments, RMS over seeds, Ts units")
+    tasks = []
+    plans = {}
+    for ways in WAYS:
+        recommended = searched[recommended_name][ways]
+        robust = searched[recommended_name + ", robust"][ways]
+        positive = fixed["lags 1+2, w2 = +0.5, gains known"]
+        signed = searched["signed lags 1-3, gains known"][ways]
+        tracked = [
+            ("lag 1, local update, gains known", fixed["lag 1, gains known"], False, "local", False),
+            ("lag 1, ring update, gains known", fixed["lag 1, gains known"], False, "ring", True),
+            ("lags 1+2, w2 = +0.5, ring update, gains known", positive, False, "ring", False),
+            ("signed lags 1-3, ring and FIR update, gains known", signed, False, "ring fir", True),
+            ("lag 1, ring update, gain loop", fixed["lag 1, gains known"], True, "ring", False),
+            ("signed lags 1-3 (known-gain weights), ring and FIR update, gain loop", signed, True, "ring fir", False),
+            (recommended_name + ", ring update, gain loop", recommended, True, "ring", False),
+            (recommended_name + ", ring and FIR update, gain loop", recommended, True, "ring fir", True),
+            (recommended_name + ", robust, ring and FIR update, gain loop", robust, True, "ring fir", True),
+        ]
+        trackers = []
+        for label, variant, blind_gains, update, checked in tracked:
+            label = "tracker " + label
+            # The last acquisition pass counts as ACQ_FRAMES of lag-1 data, worth fewer windows of a quieter estimator.
+            base = fixed["lag 1, blind" if blind_gains else "lag 1, gains known"].theory[ways]
+            ratio = variant.theory[ways] / base
+            prior = max(1.0, ACQ_FRAMES / WINDOW * ratio**2)
+            trackers.append((label, variant, blind_gains, update, prior))
+            plans.setdefault(label, {})[ways] = (variant, blind_gains, checked)
+        tasks += [(ways, seed, trackers) for seed in SEEDS_FULL]
+        for name, variant in ((recommended_name, recommended), (recommended_name + ", robust", robust)):
+            taps = ring_taps(variant, ways)
+            print(f"  ring FIR after the ring solve, {name}, K = {ways}: " + ", ".join(f"{tap:+.3f}" for tap in taps))
+    with Pool(workers) as pool:
+        outputs = pool.map(monte_carlo_task, tasks)
+    collected = {}
+    for ways, results in outputs:
+        for label, value in results.items():
+            collected.setdefault(label, {}).setdefault(ways, []).append(value)
+
+    effective = FRAMES - SETTLE_FRAMES - (ACQ_PASSES - 1) * ACQ_FRAMES
+    print(f"{'':72s}" + "".join(f"{'K = ' + str(ways):>18s}" for ways in WAYS))
+    measured = {}
+    failures = []
+    for label, per_way in collected.items():
+        cells = []
+        for ways in WAYS:
+            mean_square = float(np.mean(per_way[ways]))
+            rms = np.sqrt(mean_square)
+            measured.setdefault(label, {})[ways] = rms
+            if label not in plans:
+                cells.append(f"{rms:9.4f}" + " " * 9)
+                continue
+            variant, blind_gains, checked = plans[label][ways]
+            as_run = Variant(variant.name, variant.elements, variant.weights, variant.blind or blind_gains)
+            _, _, spectra, skew, _ = analyse_variant(as_run, ways, model, effective)
+            variances = mode_variances(variant.weights, spectra, skew)
+            covariance = relative_covariance(variances, ways)
+            expected = np.trace(covariance) / (ways - 1)
+            sigma = np.sqrt(2 * np.trace(covariance @ covariance) / len(per_way[ways])) / (ways - 1)
+            mark = ""
+            allowed = 4 * sigma + LOOP_ALLOWANCE * expected + MODEL_FLOOR**2
+            if checked and abs(mean_square - expected) > allowed:
+                mark = "!"
+                failures.append(f"{label}, K = {ways}: {rms:.4f} against theory {np.sqrt(expected):.4f}")
+            cells.append(f"{rms:9.4f}{mark} ({np.sqrt(expected):.4f})")
+        print(f"{label:72s}" + "".join(f"{cell:>18s}" for cell in cells))
+    print("(in brackets: theory floor of the same estimator on the frames after the first acquisition pass)")
+    print()
+    check(not failures, "tracker far from theory: " + "; ".join(failures))
+    return measured
+
+
+# SANITY CHECK
+
+
+def sanity_section(model, ways=QUICK_WAYS, frames=QUICK_FRAMES, seeds=SEEDS_QUICK):
+    """One pass of eq. (13) on short runs, against the theory mean and spread."""
+    print(f"Sanity check: eq. (13), one pass, K = {ways}, {frames} frames, {len(seeds)} seeds")
+    kappa = -model.slope(1.0) / model.msd()
+    for blind in (False, True):
+        variant = Variant("lag 1", [(1, 0)], [1.0], blind)
+        _, _, spectra, skew, _ = analyse_variant(variant, ways, model, frames)
+        covariance = kappa**2 * relative_covariance(mode_variances(variant.weights, spectra, skew), ways)
+        expected = []
+        spread = []
+        measured = []
+        for seed in seeds:
+            case = make_case(ways, frames, seed)
+            codes = case["codes"][1 : frames + 2]
+            data = equalized_correction(codes) if blind else ideal_correction(codes, case)
+            estimate, clamps = solve_skews(pair_squares(data).mean(0), case["sigma2"])
+            check(clamps == 0, "eq. (13) clamped on Gaussian input")
+            measured.append(relative_rmse(estimate, case["skews"]) ** 2)
+
+            spacing = 1.0 + case["skews"] - np.roll(case["skews"], 1)
+            mean_msd = 2.0 * (model.corr_at(0.0) - model.corr_at(spacing)) + 2.0 * model.floor
+            bias = solve_skews(mean_msd, model.floor)[0] - (case["skews"] - case["skews"][0])
+            bias = np.delete(bias, 0)
+            expected.append((bias @ bias + np.trace(covariance)) / (ways - 1))
+            spread.append((2 * np.trace(covariance @ covariance) + 4 * bias @ covariance @ bias) / (ways - 1) ** 2)
+        mean_measured = float(np.mean(measured))
+        mean_expected = float(np.mean(expected))
+        sigma = float(np.sqrt(np.sum(spread)) / len(seeds))
+        label = "blind gains" if blind else "gains known"
+        print(
+            f"  {label}: RMSE {np.sqrt(mean_measured):.5f} Ts, theory {np.sqrt(mean_expected):.5f} Ts "
+            f"(MSE {mean_measured:.3e} against {mean_expected:.3e} +- {sigma:.1e})"
+        )
+        check(
+            abs(mean_measured - mean_expected) <= 4 * sigma,
+            f"{label}: MSE {mean_measured:.3e} is more than 4 sigma from theory {mean_expected:.3e}",
+        )
+    print()
+
+
+# VERDICT
+
+
+def verdict_section(fixed, searched, measured, recommended_name):
+    print(f"Against the target of {TARGET} Ts at 2^17 frames")
+    candidates = {}
+    for name, per_way in searched.items():
+        if all(variant.stable for variant in per_way.values()) and per_way[WAYS[0]].blind:
+            candidates[name] = {ways: per_way[ways].theory[ways] for ways in WAYS}
+    candidates["lag 1, blind"] = fixed["lag 1, blind"].theory
+    misses = []
+    for ways in WAYS:
+        best_name = min(candidates, key=lambda name: candidates[name][ways])
+        best = candidates[best_name][ways]
+        chosen = searched[recommended_name][ways].theory[ways]
+        tracker = measured.get("tracker " + recommended_name + ", ring and FIR update, gain loop", {}).get(ways)
+        status = "met" if best <= TARGET else "MISSED"
+        print(
+            f"  K = {ways:2d}: {status}. Best tone-safe blind estimator {best:.5f} ({best_name}), "
+            f"recommended {chosen:.5f}, its tracker measured {tracker:.5f}"
+        )
+        if best > TARGET:
+            misses.append(f"K = {ways}: best {best:.5f} Ts ({best_name}) against {TARGET} Ts")
+    for miss in misses:
+        print("  target missed, " + miss)
+    print()
+    return misses
+
+
+# MAIN
+
+
+def main():
+    parser = argparse.ArgumentParser(description="NumPy model of the blind skew estimator.")
+    parser.add_argument("--quick", action="store_true", help="Experiment 1 and a short RMSE check only")
+    parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    args = parser.parse_args()
+    start = time.time()
+    try:
+        experiment1()
+        model = gaussian_model()
+        sanity_section(model)
+        if not args.quick:
+            recommended_name = "stencil lags 1-3 x 2, blind, tone-safe"
+            fixed, searched = theory_section(model)
+            robustness_section(searched, [recommended_name, recommended_name + ", robust"])
+            measured = monte_carlo_section(fixed, searched, recommended_name, model, args.workers)
+            verdict_section(fixed, searched, measured, recommended_name)
+    except CheckError as error:
+        print(f"FAILED: {error}", file=sys.stderr)
+        return 1
+    print(f"passed in {time.time() - start:.1f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
