@@ -282,7 +282,7 @@ A coefficient set holds, per channel, the fields below.
    * - gain deviation g
      - 16 signed
      - 2^-18
-     - -0.125 to +0.125
+     - -0.125 to 0.125 - 2^-18
    * - fine skew d
      - 16 signed
      - 2^-20 Ts
@@ -431,7 +431,8 @@ its landing or cancellation.
 - A mode switch cancels a busy event. If its strobe has gone out, the held pairs are written into the
   outgoing context's working set, whose codes already include the move, and the landing commit is not
   made. If the strobe has not gone out, the event is dropped and ``ERR.MOVE_REFUSED`` is set.
-- A calibration reset cancels a busy event. Its landing commit is not made.
+- A calibration reset cancels a busy event. Its landing commit is not made, even when the calibration
+  reset is taken on the event's own landing slot.
 
 Automatic events from the estimators (threshold crossings and acquisition handoff) use the same
 mechanism. The reference channel's code never moves.
@@ -470,8 +471,9 @@ the first slot n, from the slot after the request on, with free(n) of at least 2
 mode's working set is cleared to zero, its learned steps return to 2097, its codes return to 64 and are
 strobed (strobe slot n), and the estimators' live and committed state is cleared and marked invalid. A
 landing commit of the cleared set is tagged on slot n + 1 + S. Slots n to n + 1 + S are unsettled and
-flagged, so no unflagged frame combines reset codes with old coefficients. The sample path keeps
-running throughout.
+flagged, so no unflagged frame combines reset codes with old coefficients. From the slot it is taken
+until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``, no deferrable
+commit, software moves refused). The sample path keeps running throughout.
 
 Calibration plane
 =================
@@ -551,8 +553,9 @@ unsigned. The accumulators are 48-bit unsigned with 16 fraction bits in recursiv
   ``C <- C - (C >> k) + ((u + 2^(k-17)) >> (k - 16))`` for k above 16. C settles at 2^16 E[u], so it
   holds the largest possible u. Both shifts are logical.
 
-The bank also keeps per-channel window sums of z and z^2 and the lag-2 sums that the qualification
-and the tracker use.
+The bank keeps the same accumulators for the lag-2 and lag-3 differences (z[t] - z[t - l])^2 of every
+channel, wrap pairs included, and per-channel sums of z and z^2 with the same recursion. The
+qualification uses the lag-1 and lag-2 sums, and the tracker uses all three lags.
 
 Acquisition and tracking
 ------------------------
@@ -563,9 +566,18 @@ of r, A_m the cyclic sum of r from the reference channel ``EST_REF``, and skew A
 first pass starts after the offset and gain loops have been settled for ``ACQ_SETTLED`` windows. Each
 pass hands its result to the trim split.
 
-Tracking integrates, per channel and committed window, the imbalance of its neighbor MSDs measured after
-correction, normalized by the group mean MSD, with loop gain ``TRACK_GAIN``, common-mode leakage of the
-group mean of d, and anti-windup at the clamp. The offset and gain loops carry the same common-mode
+Tracking works once per committed window on MSDs measured after correction. Per lag l from 1 to 3,
+kappa_l = sum C_l / (2 sum P) comes from the shared divider, and the normalized deviation
+D_l(c) = C_l(c) - kappa_l (P(c) + P(c - l)) is formed at full accumulator precision. It has zero mean for
+any stationary input once the skews are corrected, and no first-order gain term. The channel error is
+e_m = sum over l = 1 to 3 and k = 0 to 1 of w(l, k) (D_l(m - k) - D_l(m + l + k)), divided by the group
+mean of C_1, with channel indices wrapping around the group and six weights per mode in registers. The
+ring is solved first (2 r_m - r_(m-1) - r_(m+1) = e_m with zero mean, by two cyclic prefix sums), then
+a symmetric 5-tap filter across the channel ring is applied, and d_m is updated with loop gain
+``TRACK_GAIN``, halved each time the window count doubles. Common-mode leakage pulls the group mean of d
+to zero, and anti-windup stops integration toward the clamp. The estimator notes give the figures
+behind this structure and the default weights. It replaces the plain lag-1 neighbor imbalance, which
+leaves the skew error at 0.013 Ts at K = 32 after 2^17 frames. The offset and gain loops carry the same common-mode
 leakage and round their updates without bias, so the group means of o and g cannot drift.
 
 Step learning
@@ -588,9 +600,14 @@ effect, when
 - it is a write to a read-only register,
 - a written field is out of its range, or bits outside the fields are not zero (signed fields must be a
   sign extension),
-- it writes the lane map of the running mode.
+- it writes the lane map of the running mode, or any lane map while a mode switch is pending.
 
-Reads of write-only action registers return zero. A request that is well formed but cannot be taken in
+Reads of write-only action registers return zero, and ``pstrb_i`` is ignored on reads. A transfer that
+completes at edge k takes effect at edge k, and a read returns the state before edge k. A commit on slot
+n changes the working set, ``STATUS.BANK`` and the pending bits at edge n + 1, so a read that completes at
+edge k shows the commits of slots up to k - 2. ``STATUS.FREE_BANKS`` read at edge k is free(k - 1). When hardware
+sets a W1C bit at the same edge as software clears it, the set wins. In the small build the array words
+for lanes 8 and above are unmapped. A request that is well formed but cannot be taken in
 the block's present state (an apply, a switch, a move) completes without error and sets a bit of ``ERR``.
 
 Control and status
@@ -611,7 +628,8 @@ Control and status
    * - 0x0004
      - ``CTRL``
      - RW
-     - [0] FREEZE (0). [1] CAL_RESET, write 1 to request, reads 0.
+     - [0] FREEZE (0). [1] CAL_RESET, write 1 to request, reads 0. Every write also writes FREEZE, so a
+       calibration reset request carries the present FREEZE value.
    * - 0x0008
      - ``STATUS``
      - RO
@@ -648,7 +666,8 @@ Control and status
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
-     - [7:0] (0). ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, registered.
+     - [7:0] (0). ``irq_o`` is a flop holding the OR of ``IRQ_STATUS & IRQ_ENABLE`` as they stand
+       after each edge, so it has no extra cycle of lag.
    * - 0x0028
      - ``PATTERN``
      - RW
@@ -802,11 +821,13 @@ Reset
 There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets every flop of the block at
 once, asynchronously. Release is synchronized through two flops: let r be the first rising edge at which
 ``rst_ni`` is sampled high; the block's logic leaves reset after edge r + 1, and slot 0 is sampled at edge
-r + 2. Slots before slot 0 are not taken and give TVALID low.
+r + 2. Slots before slot 0 are not taken and give TVALID low. They count as invalid slots with zero samples,
+so the derivative taps of slot 0 see zeros in frame -1 and slot 0 is flagged.
 
 During reset and the synchronizer's release cycles no port accepts a transfer. ``pready_o``, TVALID and
-``trim_update_o`` are low. An APB transfer whose setup phase starts in the first cycle after ``rst_ni``
-rises waits in its access phase and completes normally after reset ends.
+``trim_update_o`` are low, and ``trim_code_o`` is 64 on every lane. An APB transfer whose setup phase
+starts in the first cycle after ``rst_ni`` rises waits in its access phase and completes normally after
+reset ends.
 
 After hardware reset every register and context holds its reset value, every bank holds zeros and the
 codes are 64. The block strobes the reset codes with strobe slot 0, so that the converter's codes and the
@@ -825,8 +846,10 @@ taken as a 12-bit word:
 - ramp: x[n-1] + 1, modulo 4096,
 - PRBS: ``{x[n-1][10:0], x[n-1][11] ^ x[n-1][5] ^ x[n-1][3] ^ x[n-1][0]}``.
 
-A mismatch sets the lane's bit in ``PATTERN_ERR``, increments its count, and sets
-``IRQ_STATUS.PATTERN``.
+A mismatch in slot n sets the lane's bit in ``PATTERN_ERR`` and increments its count at edge n + 2. ``IRQ_STATUS.PATTERN`` is set
+at the edge after any bit of ``PATTERN_ERR`` goes from 0 to 1, so further mismatches on a lane whose bit
+is already set raise no new interrupt.
 
-For every valid slot, each channel whose clip flag is set increments ``OVR_COUNT`` and sets its bit in
-``OVR_STATUS``. The counts saturate at 65535.
+For every valid slot n, each channel whose clip flag is set increments ``OVR_COUNT`` and sets its bit in
+``OVR_STATUS`` at edge n + 4. The counts saturate at 65535. A clear and a new event at the same edge
+leave the bit set and the count at 1.
