@@ -197,7 +197,7 @@ package tic_pkg;
     pattern_e                pattern;
     logic [LANES-1:0]        pattern_clear;  // pulse per physical lane
     logic [LANES-1:0]        ovr_clear;      // pulse per channel
-    lane_map_t [MODES-1:0]   lane_map;       // logical lane from physical lane, per mode
+    lane_map_t [MODES-1:0]   lane_map;       // physical lane of each logical lane, per mode
   } ingest_cfg_t;
 
   typedef struct packed {

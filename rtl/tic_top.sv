@@ -55,7 +55,10 @@ module tic_top
   ctx_link_t            ctx_link;
   loop_write_t          loop_write;
   logic                 loop_commit;
+  // The epoch is read by the estimator loops, which are not in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
   epoch_t               epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The estimator loops are not in this build, so their write port is idle.
   assign loop_write  = '0;

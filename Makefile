@@ -1,0 +1,113 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 1800
+
+# DESIGN
+TOP := tic_top
+BUILDS := large small
+RTL_F_large ?= rtl/tic_large.f
+RTL_F_small ?= rtl/tic_small.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+FAKERAM_MODELS := dv/tb/tic_fakeram_models.sv
+MACROS := +define+TIC_ASAP7_MACROS
+
+# TESTBENCH
+TB_DIR ?= dv/tb
+TB_TOP := tic_tb_top
+TB_WAIVERS := $(TB_DIR)/tb_waivers.vlt
+TB_PKGS = $(sort $(wildcard $(TB_DIR)/*_pkg.sv))
+TB_SRCS = $(TB_PKGS) $(filter-out $(TB_PKGS),$(sort $(wildcard $(TB_DIR)/*.sv)))
+TESTS ?= dv/tests.list
+THEORY ?= dv/python/tic_theory.py
+
+VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# A unique case keeps its default arm, so that an unexpected select value still has a defined
+# result in synthesis and in four-state simulation.
+SLANG_WARNINGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-case-redundant-default -Werror
+YOSYS := TMPDIR=/tmp yosys -q
+
+FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
+
+CI_TARGETS := lint elab test
+
+.PHONY: ci lint elab test theory theory-quick format format-check mutants synth clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
+
+# CONTINUOUS INTEGRATION
+# Every target runs even after a failure, so one run reports all of them.
+ci:
+	@failed=""; \
+	for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  echo "=== make $$target"; \
+	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; failed="$$failed $$target"; fi; \
+	  echo "=== make $$target $$result in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
+	echo "ci passed"
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F_$*)
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) $(MACROS) -f $(RTL_F_$*) $(FAKERAM_MODELS)
+	slang $(SLANG_WARNINGS) --top $(TOP) -f $(RTL_F_$*)
+	slang $(SLANG_WARNINGS) --top $(TOP) $(MACROS) -f $(RTL_F_$*) $(FAKERAM_MODELS)
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	TIC_FILELIST=$(RTL_F_$*) TIC_TOP=$(TOP) TIC_ELAB_NETLIST=$(BUILD)/elab/$*.il \
+	  $(YOSYS) -l $(BUILD)/elab/$*.log -c syn/elab.tcl \
+	  || { echo "elab $* failed, see $(BUILD)/elab/$*.log"; exit 1; }
+
+# SIMULATION
+test: theory-quick $(addprefix tb-,$(BUILDS))
+	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS)
+
+theory-quick:
+	$(PYTHON) $(THEORY) --quick
+
+theory:
+	$(PYTHON) $(THEORY)
+
+$(addprefix tb-,$(BUILDS)): tb-%:
+	@mkdir -p $(BUILD)/tb/$*
+	$(VERILATOR_SIM) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/$* \
+	  $(LINT_WAIVERS) $(TB_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
+	  > $(BUILD)/tb/$*/build.log 2>&1 \
+	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+# FORMAT
+format:
+	verible-verilog-format --inplace $(FORMAT_SRCS)
+
+format-check:
+	@status=0; \
+	for file in $(FORMAT_SRCS); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+# SYNTHESIS
+synth:
+	@mkdir -p $(BUILD)/synth
+	TIC_FILELIST=$(RTL_F_large) TIC_TOP=$(TOP) TIC_SYNTH_DIR=$(BUILD)/synth \
+	  $(YOSYS) -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+	@cat $(BUILD)/synth/report.txt
+
+clean:
+	rm -rf $(BUILD)

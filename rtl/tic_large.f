@@ -1,0 +1,1 @@
+-f rtl/tic_rtl.f

@@ -1,0 +1,2 @@
++define+TIC_SMALL
+-f rtl/tic_rtl.f
