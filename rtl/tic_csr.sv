@@ -79,8 +79,6 @@ module tic_csr
   logic                           cal_reset_q;
   logic                           move_req_q;
   logic                           step_we_q;
-  logic                           pattern_clear_q;
-  logic                           ovr_clear_q;
 
   // ADDRESS DECODE
   logic       [ARRAY_INDEX_W-1:0] array_index;
@@ -379,8 +377,6 @@ module tic_csr
       cal_reset_q     <= 1'b0;
       move_req_q      <= 1'b0;
       step_we_q       <= 1'b0;
-      pattern_clear_q <= 1'b0;
-      ovr_clear_q     <= 1'b0;
     end else begin
       stage_we_q      <= stage_we;
       apply_req_q     <= apply_we && apply_any;
@@ -388,8 +384,6 @@ module tic_csr
       cal_reset_q     <= ctrl_we && wdata_q[1];
       move_req_q      <= trim_move_we && wdata_q[0];
       step_we_q       <= trim_step_we;
-      pattern_clear_q <= pattern_err_we;
-      ovr_clear_q     <= ovr_status_we;
     end
   end
 
@@ -409,8 +403,10 @@ module tic_csr
   always_comb begin
     ingest_cfg_o               = '0;
     ingest_cfg_o.pattern       = pattern_q;
-    ingest_cfg_o.pattern_clear = pattern_clear_q ? wdata_q[LANES-1:0] : '0;
-    ingest_cfg_o.ovr_clear     = ovr_clear_q ? wdata_q[LANES-1:0] : '0;
+    // The checker clears act in the completing cycle, so a W1C write at edge k meets a checker
+    // event at the same edge and the event wins, as for the other W1C registers.
+    ingest_cfg_o.pattern_clear = pattern_err_we ? wdata_q[LANES-1:0] : '0;
+    ingest_cfg_o.ovr_clear     = ovr_status_we ? wdata_q[LANES-1:0] : '0;
     ingest_cfg_o.lane_map      = lane_map_q;
 
     ctx_cmd_o                  = '0;
@@ -506,7 +502,7 @@ module tic_csr
   `define TIC_CSR_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
-  logic [7:0] pulses;
+  logic [5:0] pulses;
   logic       in_access;
   logic       request_held;
 
@@ -516,9 +512,7 @@ module tic_csr
     switch_req_q,
     cal_reset_q,
     move_req_q,
-    step_we_q,
-    pattern_clear_q,
-    ovr_clear_q
+    step_we_q
   };
   assign in_access = psel_i && penable_i;
   assign request_held = psel_i && !(penable_i && pready_o);
