@@ -34,26 +34,35 @@ YOSYS := TMPDIR=/tmp yosys -q
 
 FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
 
-CI_TARGETS := lint elab test
+CI_TARGETS := lint elab test mutants
 
-.PHONY: ci lint elab test theory theory-quick format format-check mutants synth clean \
+.PHONY: ci lint elab test theory theory-quick fir format format-check mutants synth clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
+# Elaboration of the large build takes several minutes on one core, so it runs beside the others.
 # Every target runs even after a failure, so one run reports all of them.
 ci:
-	@failed=""; \
-	for target in $(CI_TARGETS); do \
-	  start=$$(date +%s); \
+	@mkdir -p $(BUILD); failed=""; \
+	start=$$(date +%s); \
+	( $(MAKE) --no-print-directory elab > $(BUILD)/elab.out 2>&1; echo $$? > $(BUILD)/elab.rc ) & \
+	elab_pid=$$!; \
+	for target in $(filter-out elab,$(CI_TARGETS)); do \
+	  target_start=$$(date +%s); \
 	  echo "=== make $$target"; \
 	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; failed="$$failed $$target"; fi; \
-	  echo "=== make $$target $$result in $$(( $$(date +%s) - start )) s"; \
+	  echo "=== make $$target $$result in $$(( $$(date +%s) - target_start )) s"; \
 	done; \
+	wait $$elab_pid; \
+	echo "=== make elab"; cat $(BUILD)/elab.out; \
+	if [ "$$(cat $(BUILD)/elab.rc 2>/dev/null)" = 0 ]; then result=passed; else result=FAILED; failed="$$failed elab"; fi; \
+	echo "=== make elab $$result, all targets in $$(( $$(date +%s) - start )) s"; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
 	echo "ci passed"
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
+	$(PYTHON) scripts/gen_fir.py --check
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_F_$*)
@@ -86,6 +95,10 @@ $(addprefix tb-,$(BUILDS)): tb-%:
 	  $(LINT_WAIVERS) $(TB_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
+
+# GENERATED COEFFICIENT TABLE
+fir:
+	$(PYTHON) scripts/gen_fir.py
 
 # MUTANTS
 mutants:

@@ -153,4 +153,4 @@ Second review
        and the cleared set, as a deferrable commit, could land after the reset codes.
      - A calibration reset cancels a busy event and commits the cleared set as a landing commit on the
        slot where the reset codes land.
-     - ``cal_reset``.
+     - ``cal_reset`` and ``switch_irq_timing``.

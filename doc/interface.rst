@@ -306,7 +306,8 @@ mode is changed by
 - a calibration reset, which clears it,
 - loop write-backs from the estimators, one channel per cycle through a single write port.
 
-A loop write-back is a read-modify-write. It carries the epoch at which it read the set. The epoch
+A loop write-back is a read-modify-write. A write-back presented in the cycle after edge t is stored
+at edge t + 1, with its e. It carries the epoch at which it read the set. The epoch
 advances on every software apply, mode switch, calibration reset, and at the start and at the landing of
 every trim event, and the port drops a write-back whose epoch is stale. A loop write-back in the same
 cycle as a commit that changes the working set is dropped. Write-backs are dropped, not held, so a loop
@@ -356,7 +357,9 @@ Commit sources
      - Immediate apply, immediate mode switch and loop results. An immediate request reports pending in
        ``STATUS`` until it is taken.
 
-A request written by an APB transfer that completes at edge k is first considered for slot k + 1.
+A request written by an APB transfer that completes at edge k is first considered for slot k + 1. It
+is accepted or refused on the state after the decisions of slot k - 1, so a commit on slot k - 1 already
+counts, although a read completing at edge k does not show it yet.
 
 Outcome of requests that meet on one slot:
 
@@ -366,9 +369,11 @@ Outcome of requests that meet on one slot:
 
    * - Requests on one slot
      - Outcome
-   * - Sync and landing
-     - One commit. The snapshot is the working set after the sync request's changes, with the event's
-       channels replaced by their held pairs, which are also written back into the working set.
+   * - Sync apply and landing
+     - One commit. The snapshot is the working set after the apply, with the event's channels replaced by
+       their held pairs, which are also written back into the working set.
+   * - Sync mode switch and landing
+     - The switch cancels the event (see Trim events), so the only commit is the switch's.
    * - Mode switch and apply (both at sync, or both immediate)
      - One commit. The switch is done first and the apply loads the staging fields into the new mode's
        working set.
@@ -377,8 +382,10 @@ Outcome of requests that meet on one slot:
    * - Landing and a waiting deferrable request
      - Cannot meet, because no deferrable commit is taken while an event is busy.
    * - Staging write and apply on one slot
-     - The apply copies staging as it stands after every APB write that completed before the apply was
-       written. A staging write always completes before a later transfer can complete.
+     - A commit on slot n copies staging as it stands after edge n, so it includes a staging write that
+       completes at edge n. A staging write always completes before a later transfer can complete.
+   * - Calibration reset and a sync commit
+     - The calibration reset is not taken on a slot with a sync commit. It waits for a later slot.
    * - Loop write-back and any commit that changes the working set
      - The write-back is dropped.
 
@@ -422,7 +429,8 @@ codes go out with the strobe. On the landing slot a landing commit copies the wo
 event's channels replaced by the held pairs, and writes the pairs into the working set in the same
 cycle. A sync commit between strobe and landing copies the plain working set, which is right because the
 analog step has not arrived. Only one event is busy at a time. An event is *busy* from acceptance until
-its landing or cancellation.
+its landing or cancellation. An event strobe and a switch or reset strobe can fall on consecutive slots,
+and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
 
 - A software trim move (``TRIM_MOVE``) is an event on every channel whose ``TRIM_STAGE`` code differs
   from its running code. It is accepted only while calibration is frozen, no event is busy and no apply
@@ -431,8 +439,10 @@ its landing or cancellation.
 - A mode switch cancels a busy event. If its strobe has gone out, the held pairs are written into the
   outgoing context's working set, whose codes already include the move, and the landing commit is not
   made. If the strobe has not gone out, the event is dropped and ``ERR.MOVE_REFUSED`` is set.
-- A calibration reset cancels a busy event. Its landing commit is not made, even when the calibration
-  reset is taken on the event's own landing slot.
+- A calibration reset cancels a busy event from the slot after its request. Its landing commit is not
+  made, even when the calibration reset is taken on the event's own landing slot, its held pairs are
+  never folded into a context, and ``ERR.MOVE_REFUSED`` is not set. A software move accepted while a
+  calibration reset waits to be taken is cancelled the same way.
 
 Automatic events from the estimators (threshold crossings and acquisition handoff) use the same
 mechanism. The reference channel's code never moves.
@@ -453,7 +463,10 @@ A switch is requested through ``MODE`` and is taken at a frame sync (a sync comm
 deferrable commit). On the switch slot f the lane map and the bank change together, and the new mode's
 working set is committed. The new mode's codes are strobed with strobe slot f, so they land on slot
 f + 1 + S. Slots f to f + 1 + S are unsettled and flagged, and slot f - 1 is flagged because its
-look-ahead taps see slot f. ``IRQ_STATUS.SWITCH_DONE`` is set at the landing slot.
+look-ahead taps see slot f. ``IRQ_STATUS.SWITCH_DONE`` is set at edge f + 2 + S, one edge after the
+landing slot. A switch taken while a calibration reset waits for its landing cancels that landing
+commit, because the reset counts as a busy event. The cleared working set stays in the outgoing
+context.
 
 A switch into a mode whose map is not a permutation, or a request while another switch is pending, is
 refused with ``ERR.SWITCH_REFUSED``. A switch to the running mode is allowed. It re-applies the mode's lane
@@ -603,9 +616,10 @@ effect, when
 - it writes the lane map of the running mode, or any lane map while a mode switch is pending.
 
 Reads of write-only action registers return zero, and ``pstrb_i`` is ignored on reads. A transfer that
-completes at edge k takes effect at edge k, and a read returns the state before edge k. A commit on slot
-n changes the working set, ``STATUS.BANK`` and the pending bits at edge n + 1, so a read that completes at
-edge k shows the commits of slots up to k - 2. ``STATUS.FREE_BANKS`` read at edge k is free(k - 1). When hardware
+completes at edge k takes effect at edge k, and a read returns the state before edge k. A commit or any other decision on
+slot n (working set, ``STATUS``, codes, steps) is visible from edge n + 1, so a read that completes at
+edge k shows the decisions of slots up to k - 2. ``STATUS.FREE_BANKS`` read at edge k is free(k - 1).
+``ERR`` and ``IRQ_STATUS`` bits caused by slot n are set at edge n + 1. When hardware
 sets a W1C bit at the same edge as software clears it, the set wins. In the small build the array words
 for lanes 8 and above are unmapped. A request that is well formed but cannot be taken in
 the block's present state (an apply, a switch, a move) completes without error and sets a bit of ``ERR``.

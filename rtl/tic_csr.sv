@@ -371,19 +371,19 @@ module tic_csr
   // ACTIONS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_we_q      <= 1'b0;
-      apply_req_q     <= 1'b0;
-      switch_req_q    <= 1'b0;
-      cal_reset_q     <= 1'b0;
-      move_req_q      <= 1'b0;
-      step_we_q       <= 1'b0;
+      stage_we_q   <= 1'b0;
+      apply_req_q  <= 1'b0;
+      switch_req_q <= 1'b0;
+      cal_reset_q  <= 1'b0;
+      move_req_q   <= 1'b0;
+      step_we_q    <= 1'b0;
     end else begin
-      stage_we_q      <= stage_we;
-      apply_req_q     <= apply_we && apply_any;
-      switch_req_q    <= mode_we;
-      cal_reset_q     <= ctrl_we && wdata_q[1];
-      move_req_q      <= trim_move_we && wdata_q[0];
-      step_we_q       <= trim_step_we;
+      stage_we_q   <= stage_we;
+      apply_req_q  <= apply_we && apply_any;
+      switch_req_q <= mode_we;
+      cal_reset_q  <= ctrl_we && wdata_q[1];
+      move_req_q   <= trim_move_we && wdata_q[0];
+      step_we_q    <= trim_step_we;
     end
   end
 
@@ -506,14 +506,7 @@ module tic_csr
   logic       in_access;
   logic       request_held;
 
-  assign pulses = {
-    stage_we_q,
-    apply_req_q,
-    switch_req_q,
-    cal_reset_q,
-    move_req_q,
-    step_we_q
-  };
+  assign pulses = {stage_we_q, apply_req_q, switch_req_q, cal_reset_q, move_req_q, step_we_q};
   assign in_access = psel_i && penable_i;
   assign request_held = psel_i && !(penable_i && pready_o);
 

@@ -112,25 +112,25 @@ package tic_pkg;
 
   // UNIT INTERFACES
   typedef struct packed {
-    frame_meta_t           meta;
-    logic [LANES-1:0]      clip;
-    adc_t [LANES-1:0]      sample;  // logical lane order, zero in an invalid frame
+    frame_meta_t              meta;
+    logic [LANES-1:0]         clip;
+    adc_t [LANES-1:0] sample;        // logical lane order, zero in an invalid frame
   } ingest_frame_t;
 
   typedef struct packed {
-    frame_meta_t           meta;
-    logic [GROUPS-1:0]     disc;
-    logic [LANES-1:0]      clip;
-    corr_t [LANES-1:0]     prev;  // frame n-1 lanes, corrected with frame n's set
-    corr_t [LANES-1:0]     cur;
-    corr_t [LANES-1:0]     next;  // frame n+1 lanes, corrected with frame n's set
+    frame_meta_t       meta;
+    logic [GROUPS-1:0] disc;
+    logic [LANES-1:0]  clip;
+    corr_t [LANES-1:0] prev;  // frame n-1 lanes, corrected with frame n's set
+    corr_t [LANES-1:0] cur;
+    corr_t [LANES-1:0] next;  // frame n+1 lanes, corrected with frame n's set
   } corr_frame_t;
 
   typedef struct packed {
-    frame_meta_t           meta;
-    logic [GROUPS-1:0]     disc;
-    logic [LANES-1:0]      clip;
-    sample_t [LANES-1:0]   data;
+    frame_meta_t         meta;
+    logic [GROUPS-1:0]   disc;
+    logic [LANES-1:0]    clip;
+    sample_t [LANES-1:0] data;
   } out_frame_t;
 
   // STREAM
@@ -194,97 +194,99 @@ package tic_pkg;
   typedef lane_idx_t [LANES-1:0] lane_map_t;
 
   typedef struct packed {
-    pattern_e                pattern;
-    logic [LANES-1:0]        pattern_clear;  // pulse per physical lane
-    logic [LANES-1:0]        ovr_clear;      // pulse per channel
-    lane_map_t [MODES-1:0]   lane_map;       // physical lane of each logical lane, per mode
+    pattern_e              pattern;
+    logic [LANES-1:0]      pattern_clear;  // pulse per physical lane
+    logic [LANES-1:0]      ovr_clear;      // pulse per channel
+    lane_map_t [MODES-1:0] lane_map;       // physical lane of each logical lane, per mode
   } ingest_cfg_t;
 
   typedef struct packed {
-    logic [LANES-1:0]        pattern_err;
-    logic [LANES-1:0]        ovr_sticky;
-    count_t [LANES-1:0]      pattern_count;
-    count_t [LANES-1:0]      ovr_count;
+    logic [LANES-1:0]   pattern_err;
+    logic [LANES-1:0]   ovr_sticky;
+    count_t [LANES-1:0] pattern_count;
+    count_t [LANES-1:0] ovr_count;
   } ingest_status_t;
 
   typedef struct packed {
-    logic                    stage_we;
-    coef_field_e             stage_field;
-    lane_idx_t               stage_lane;
-    logic [15:0]             stage_data;
-    logic                    apply_req;      // pulse
-    logic                    apply_offset;
-    logic                    apply_gain;
-    logic                    apply_skew;
-    logic                    apply_at_sync;
-    logic                    switch_req;     // pulse
-    mode_e                   switch_mode;
-    logic                    switch_at_sync;
-    logic [MODES-1:0]        map_ok;
-    logic                    freeze;
-    logic                    cal_reset_req;  // pulse
+    logic             stage_we;
+    coef_field_e      stage_field;
+    lane_idx_t        stage_lane;
+    logic [15:0]      stage_data;
+    logic             apply_req;       // pulse
+    logic             apply_offset;
+    logic             apply_gain;
+    logic             apply_skew;
+    logic             apply_at_sync;
+    logic             switch_req;      // pulse
+    mode_e            switch_mode;
+    logic             switch_at_sync;
+    logic [MODES-1:0] map_ok;
+    logic             freeze;
+    logic             cal_reset_req;   // pulse
   } ctx_cmd_t;
 
   typedef struct packed {
-    mode_e                   mode;
-    logic                    apply_pending;
-    logic                    switch_pending;
-    logic                    sync_held;       // pulse
-    logic                    apply_refused;   // pulse
-    logic                    switch_refused;  // pulse
-    logic                    switch_done;     // pulse
-    bank_t                   bank;
-    logic [2:0]              free_banks;
-    coef_set_t               stage_set;
-    coef_set_t               work_set;        // running mode
+    mode_e      mode;
+    logic       apply_pending;
+    logic       switch_pending;
+    logic       sync_held;       // pulse
+    logic       apply_refused;   // pulse
+    logic       switch_refused;  // pulse
+    logic       switch_done;     // pulse
+    bank_t      bank;
+    logic [2:0] free_banks;
+    coef_set_t  stage_set;
+    coef_set_t  work_set;        // running mode
   } ctx_status_t;
 
   typedef struct packed {
-    logic                    freeze;
-    logic [SETTLE_W-1:0]     settle;
-    trim_code_t [LANES-1:0]  stage_code;
-    logic                    move_req;        // pulse
-    logic                    step_we;
-    lane_idx_t               step_lane;
-    trim_step_t              step_data;
+    logic                   freeze;
+    logic [SETTLE_W-1:0]    settle;
+    trim_code_t [LANES-1:0] stage_code;
+    logic                   move_req;    // pulse
+    logic                   step_we;
+    lane_idx_t              step_lane;
+    trim_step_t             step_data;
   } trim_cmd_t;
 
   typedef struct packed {
-    trim_code_t [LANES-1:0]  code;            // running mode, logical channel order
-    trim_step_t [LANES-1:0]  step;            // running mode
-    logic                    event_pending;
-    logic                    move_refused;    // pulse
-    logic                    rail;            // pulse
+    trim_code_t [LANES-1:0] code;           // running mode, logical channel order
+    trim_step_t [LANES-1:0] step;           // running mode
+    logic                   event_pending;
+    logic                   move_refused;   // pulse
+    logic                   rail;           // pulse
   } trim_status_t;
 
   // Loop write-back into the running mode's working set
   typedef struct packed {
-    logic                    valid;
-    lane_idx_t               lane;
-    coef_field_e             field;           // FIELD_ESQ is never written
-    logic [15:0]             data;
-    epoch_t                  epoch;           // epoch at which the value was read
+    logic        valid;
+    lane_idx_t   lane;
+    coef_field_e field;  // FIELD_ESQ is never written
+    logic [15:0] data;
+    epoch_t      epoch;  // epoch at which the value was read
   } loop_write_t;
 
   // tic_trim to tic_ctx, for the slot in the first ingest stage this cycle
   typedef struct packed {
-    logic                    land_now;        // landing commit on this slot
-    logic [LANES-1:0]        land_mask;       // channels replaced by held pairs
-    skew_t [LANES-1:0]       land_skew;
-    esq_t [LANES-1:0]        land_esq;
-    logic                    unsettled;
-    logic                    event_busy;      // accepted, strobed or waiting to land
+    logic              land_now;     // landing commit on this slot
+    logic [LANES-1:0]  land_mask;    // channels replaced by held pairs
+    skew_t [LANES-1:0] land_skew;
+    esq_t [LANES-1:0]  land_esq;
+    logic              unsettled;
+    logic              event_busy;   // accepted, strobed or waiting to land
+    logic              switch_land;  // landing slot of the last mode-switch strobe
   } trim_link_t;
 
   // tic_ctx to tic_trim, for the slot in the first ingest stage this cycle
   typedef struct packed {
-    logic                    event_ok;        // at least two banks free
-    logic                    switch_take;     // this slot is the first of a new mode
-    mode_e                   switch_mode;
-    logic                    cal_take;        // calibration reset takes effect on this slot
-    logic                    apply_pending;
-    mode_e                   mode;            // running mode
-    skew_t [LANES-1:0]       work_skew;       // running mode's working set
+    logic              event_ok;       // at least two banks free
+    logic              switch_take;    // this slot is the first of a new mode
+    mode_e             switch_mode;
+    logic              cal_take;       // calibration reset takes effect on this slot
+    logic              apply_pending;
+    logic              cal_pending;    // calibration reset requested and not yet taken
+    mode_e             mode;           // running mode
+    skew_t [LANES-1:0] work_skew;      // running mode's working set
   } ctx_link_t;
 
   // HELPERS

@@ -370,7 +370,9 @@ def apply(row, target):
         return "line gone"
     lines = path.read_text().splitlines(keepends=True)
     want = int(row["line"]) - 1
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    # Formatting may realign a line, so lines are compared with their whitespace collapsed.
+    old = " ".join(row["old"].split())
+    matches = [index for index, line in enumerate(lines) if " ".join(line.split()) == old]
     if not matches:
         return "line gone"
     index = min(matches, key=lambda i: abs(i - want))
