@@ -227,16 +227,6 @@ module tic_ctx
   always_comb begin
     work_d = work_q;
 
-    // Cancelled event
-    if (fold) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (trim_link_i.land_mask[l]) begin
-          work_d[mode_q][l].skew = trim_link_i.land_skew[l];
-          work_d[mode_q][l].esq  = trim_link_i.land_esq[l];
-        end
-      end
-    end
-
     // Calibration reset
     if (cal_take) begin
       work_d[mode_next] = '0;
@@ -258,12 +248,13 @@ module tic_ctx
       end
     end
 
-    // Trim landing
-    if (land_take) begin
+    // Trim landing, or a cancelled event folded into the outgoing mode. Both write the mode that
+    // ran before this slot, because a landing is never taken on a switch slot.
+    if (land_take || fold) begin
       for (int l = 0; l < LANES; l++) begin
         if (trim_link_i.land_mask[l]) begin
-          work_d[mode_next][l].skew = trim_link_i.land_skew[l];
-          work_d[mode_next][l].esq  = trim_link_i.land_esq[l];
+          work_d[mode_q][l].skew = trim_link_i.land_skew[l];
+          work_d[mode_q][l].esq  = trim_link_i.land_esq[l];
         end
       end
     end
