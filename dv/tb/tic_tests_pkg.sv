@@ -2565,6 +2565,362 @@ package tic_tests_pkg;
     endtask
   endclass
 
+  // 13. STAGING AND TRIM EVENTS ON EXACT EDGES
+  // Keeps the pin sample of every cycle with trim_update high
+  class tic_strobe_probe extends tic_pin_listener;
+    pin_sample_t strobes[$];
+
+    virtual function void observe(pin_sample_t sample);
+      if (sample.trim_update === 1'b1) strobes.push_back(sample);
+    endfunction
+  endclass
+
+  class tic_test_stage_edges extends tic_test;
+    tic_strobe_probe strobe_probe;
+    int sync_rounds;
+    int move_rounds;
+
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("stage_edges", vif, seed);
+      watchdog_cycles = 80000;
+    endfunction
+
+    function int spec_esq(int d);
+      return int'((longint'(d) * longint'(d) + 16384) >>> 15);
+    endfunction
+
+    // Field 0 is the offset, 1 the gain and 2 the fine skew
+    function int model_work(int field, int l);
+      int m = sb.model.mode;
+      case (field)
+        0: return sb.model.work[m].offset[l];
+        1: return sb.model.work[m].gain[l];
+        default: return sb.model.work[m].skew[l];
+      endcase
+    endfunction
+
+    function int model_stage(int field, int l);
+      case (field)
+        0: return sb.model.stage.offset[l];
+        1: return sb.model.stage.gain[l];
+        default: return sb.model.stage.skew[l];
+      endcase
+    endfunction
+
+    function int stage_address(int field, int l);
+      case (field)
+        0: return BASE_OFFSET_STAGE + 4 * l;
+        1: return BASE_GAIN_STAGE + 4 * l;
+        default: return BASE_SKEW_STAGE + 4 * l;
+      endcase
+    endfunction
+
+    function int random_value(int field);
+      case (field)
+        0: return rng.range(-2048, 2047);
+        1: return rng.range(-32768, 32767);
+        default: return rng.range(-SKEW_LIMIT, SKEW_LIMIT);
+      endcase
+    endfunction
+
+    function int commit_index_at(longint slot);
+      foreach (sb.model.commits[i]) if (sb.model.commits[i].slot == slot) return i;
+      return -1;
+    endfunction
+
+    // SYNC APPLY WITH A STAGING WRITE NEAR THE SYNC SLOT
+    // The staging write completes at edge n + delta of sync slot n. The commit takes it for a
+    // delta of -1 or 0 and leaves it in staging for +1.
+    task sync_apply_edge(int field, int delta);
+      int work_base[3] = '{BASE_OFFSET, BASE_GAIN, BASE_SKEW};
+      int width[3] = '{12, 16, 16};
+      string field_name[3] = '{"OFFSET", "GAIN", "SKEW"};
+      int lane = rng.range(0, LANES - 1);
+      bit [2:0] fields = 3'(rng.range(1, 7)) | (3'b001 << field);
+      longint sync_slot;
+      int old_value;
+      int value;
+      int want;
+      int index;
+      bit [31:0] data;
+
+      stage_random(rng.range(1, 3), 1);
+      model_sync();
+      old_value = model_stage(field, lane);
+      value = random_value(field);
+      while (value == old_value || value == model_work(field, lane)) value = random_value(field);
+      wr(ADDR_APPLY, {23'b0, 1'b1, 5'b0, fields});
+      sync_in(16, sync_slot);
+      wr_at(stage_address(field, lane), 32'(value), slot_edge(sync_slot + longint'(delta)));
+      wait_apply_taken(100);
+
+      index = commit_index_at(sync_slot);
+      check(
+          index >= 0 && sb.model.commits[index].source == "sync" &&
+              sb.model.commits[index].applied == fields,
+          $sformatf("sync apply %b committed on sync slot %0d", fields, sync_slot));
+      want = (delta <= 0) ? value : old_value;
+      check(model_work(field, lane) == want, $sformatf(
+            "model %s[%0d] is %0d after a staging write at sync slot + (%0d), expected %0d",
+            field_name[field],
+            lane,
+            model_work(
+                field, lane
+            ),
+            delta,
+            want
+            ));
+      rd(work_base[field] + 4 * lane, data);
+      check(sign_extend(data, width[field]) == want, $sformatf(
+            "%s[%0d] reads %0d after a staging write at sync slot + (%0d), expected %0d (new %0d, old %0d)",
+            field_name[field],
+            lane,
+            sign_extend(
+                data, width[field]
+            ),
+            delta,
+            want,
+            value,
+            old_value
+            ));
+      if (field == 2) begin
+        rd(BASE_ESQ + 4 * lane, data);
+        check(int'(data) == spec_esq(want), $sformatf(
+              "ESQ[%0d] reads %0d after a skew staging write at sync slot + (%0d), expected %0d",
+              lane,
+              int'(data),
+              delta,
+              spec_esq(
+                  want
+              )
+              ));
+      end
+      peek(stage_address(field, lane));
+      read_working_set(2);
+      sync_rounds++;
+    endtask
+
+    // SOFTWARE MOVE WITH WRITES DURING ITS PREPARATION
+    function int movable_lane();
+      int l = rng.range(1, LANES - 1);
+      if (l == LANES / 2) l++;
+      return l;
+    endfunction
+
+    function int nearby_code(int code);
+      int c = code + (rng.chance(0.5) ? rng.range(1, 3) : -rng.range(1, 3));
+      if (c < 8) c = code + 2;
+      if (c > 119) c = code - 2;
+      return c;
+    endfunction
+
+    // Variant bit 0 picks which write comes first, and variants 2, 3 and 5 delay the first write
+    // from k + 3 to k + 4. Variants 4 and 5 put a skew staging write first.
+    task move_edge(int variant);
+      int mode;
+      int map[LANES];
+      int code_then[LANES];
+      int stage_then[LANES];
+      int step_then[LANES];
+      int skew_then[LANES];
+      bit moved[LANES];
+      int held[LANES];
+      int want_skew;
+      int moved_count;
+      int code_lane;
+      int new_code;
+      int step_lane;
+      int new_step;
+      int kinds[3];
+      bit late;
+      longint k;
+      longint strobe;
+      longint land;
+      int index;
+      bit [31:0] data;
+
+      set_settle(rng.range(1, 5));
+      for (int i = rng.range(1, 4); i > 0; i--) begin
+        int l = movable_lane();
+        model_sync();
+        wr(BASE_TRIM_STAGE + 4 * l, 32'(nearby_code(sb.model.code[sb.model.mode][l])));
+      end
+      wait_slots(24);
+      model_sync();
+
+      // State at acceptance. Nothing changes it while calibration is frozen and no request waits.
+      mode = sb.model.mode;
+      moved_count = 0;
+      for (int l = 0; l < LANES; l++) begin
+        map[l] = sb.model.lane_map[mode][l];
+        code_then[l] = sb.model.code[mode][l];
+        stage_then[l] = sb.model.trim_stage[l];
+        step_then[l] = sb.model.step[mode][l];
+        skew_then[l] = sb.model.work[mode].skew[l];
+        moved[l] = stage_then[l] != code_then[l];
+        held[l] = skew_then[l];
+        if (moved[l]) begin
+          longint d = longint'(skew_then[l]) -
+              (longint'(stage_then[l]) - longint'(code_then[l])) * longint'(step_then[l]);
+          if (d > longint'(SKEW_LIMIT)) d = longint'(SKEW_LIMIT);
+          if (d < -longint'(SKEW_LIMIT)) d = -longint'(SKEW_LIMIT);
+          held[l] = int'(d);
+          moved_count++;
+        end
+      end
+      check(moved_count > 0 && !sb.model.event_busy && !sb.model.apply_pending,
+            "a software move is staged on an idle block");
+
+      // writes after acceptance, on a moved channel for even variants
+      code_lane = movable_lane();
+      step_lane = movable_lane();
+      if (variant % 2 == 0) begin
+        foreach (moved[l]) if (moved[l]) code_lane = l;
+      end
+      if (variant % 2 == 0 || rng.chance(0.5)) begin
+        foreach (moved[l]) if (moved[l]) step_lane = l;
+      end
+      new_code = nearby_code(stage_then[code_lane]);
+      while (new_code == stage_then[code_lane] || new_code == code_then[code_lane])
+        new_code = nearby_code(new_code);
+      new_step = rng.range(1888, 4095);
+      if (new_step == step_then[step_lane]) new_step++;
+      case (variant)
+        0, 2: kinds = '{0, 1, 2};
+        1, 3: kinds = '{1, 0, 2};
+        4: kinds = '{2, 0, 1};
+        default: kinds = '{2, 1, 0};
+      endcase
+      late = variant == 2 || variant == 3 || variant == 5;
+
+      strobe_probe.strobes.delete();
+      flags.clear();
+      wr_at(ADDR_TRIM_MOVE, 32'h1, edge_now() + 6);
+      k = last_apb_slot();
+
+      // The first write goes back to back with the move and completes at k + 3, or one cycle
+      // later at k + 4 after waiting for the falling edge.
+      if (late) @(negedge vif.clk);
+      foreach (kinds[i]) begin
+        case (kinds[i])
+          0: wr(BASE_TRIM_STAGE + 4 * code_lane, 32'(new_code));
+          1: wr(BASE_TRIM_STEP + 4 * step_lane, 32'(new_step));
+          default: wr(BASE_SKEW_STAGE + 4 * rng.range(0, LANES - 1), 32'(random_value(2)));
+        endcase
+        if (i == 0)
+          check(last_apb_slot() == k + 3 + (late ? 1 : 0), $sformatf(
+                "first write during preparation at slot %0d (move at %0d)", last_apb_slot(), k));
+      end
+      model_sync();
+      check(sb.model.event_accept_slot == k, $sformatf("move accepted at slot %0d", k));
+      wait_event_done(100);
+
+      // strobe
+      strobe = sb.model.event_strobe_slot;
+      land   = strobe + 1 + sb.model.settle;
+      check(strobe == k + MOVE_PREP, $sformatf(
+            "move strobed on slot %0d, expected %0d", strobe, k + MOVE_PREP));
+      check(strobe_probe.strobes.size() == 1 && strobe_probe.strobes[0].edge_count == slot_edge(
+            strobe + 1), $sformatf(
+            "one trim_update, at the edge after strobe slot %0d (%0d seen)",
+            strobe,
+            strobe_probe.strobes.size()
+            ));
+      if (strobe_probe.strobes.size() > 0) begin
+        for (int l = 0; l < LANES; l++) begin
+          int want_code = moved[l] ? stage_then[l] : code_then[l];
+          int seen = int'(strobe_probe.strobes[0].trim_code[map[l]]);
+          check(seen == want_code, $sformatf(
+                "trim_code of channel %0d (lane %0d) at the strobe is %0d, expected %0d",
+                l,
+                map[l],
+                seen,
+                want_code
+                ));
+        end
+      end
+
+      // landing commit and frame
+      index = commit_index_at(land);
+      check(index >= 0 && sb.model.commits[index].landed, $sformatf(
+            "landing commit on slot %0d", land));
+      check(sb.model.commit_of_slot(land) != sb.model.commit_of_slot(land - 1),
+            "landing slot uses a new snapshot");
+      for (int l = 0; l < LANES; l++) begin
+        if (moved[l])
+          check(sb.model.event_skew[l] == held[l] && sb.model.event_esq[l] == spec_esq(held[l]),
+                $sformatf(
+                "model holds %0d for channel %0d, expected %0d", sb.model.event_skew[l], l, held[l]
+                ));
+      end
+      wait_slot(land + PIPE_LATENCY + 2);
+      model_sync();
+      check(sb.mismatches == 0, $sformatf(
+            "output frames through landing slot %0d match the model", land));
+      check(flags.flagged_beats == 0, "a software move flags no frame");
+
+      // working set and codes after the landing
+      for (int l = 0; l < LANES; l++) begin
+        want_skew = moved[l] ? held[l] : skew_then[l];
+        rd(BASE_SKEW + 4 * l, data);
+        check(sign_extend(data, 16) == want_skew, $sformatf(
+              "SKEW[%0d] reads %0d after the landing, expected %0d (moved %0d)",
+              l,
+              sign_extend(
+                  data, 16
+              ),
+              want_skew,
+              moved[l]
+              ));
+        rd(BASE_ESQ + 4 * l, data);
+        check(
+            int'(data) == spec_esq(want_skew), $sformatf(
+            "ESQ[%0d] reads %0d after the landing, expected %0d", l, int'(data), spec_esq(want_skew)
+            ));
+        rd(BASE_TRIM_CODE + 4 * l, data);
+        check(int'(data) == (moved[l] ? stage_then[l] : code_then[l]), $sformatf(
+              "TRIM_CODE[%0d] reads %0d after the landing", l, int'(data)));
+      end
+      rd(BASE_TRIM_STEP + 4 * step_lane, data);
+      check(int'(data) == new_step, $sformatf(
+            "TRIM_STEP[%0d] reads %0d, expected %0d", step_lane, int'(data), new_step));
+      rd(BASE_TRIM_STAGE + 4 * code_lane, data);
+      check(int'(data) == new_code, $sformatf(
+            "TRIM_STAGE[%0d] reads %0d, expected %0d", code_lane, int'(data), new_code));
+      move_rounds++;
+    endtask
+
+    task rounds(int sync_count, int move_count);
+      for (int i = 0; i < sync_count; i++) sync_apply_edge((i / 3) % 3, (i % 3) - 1);
+      for (int i = 0; i < move_count; i++) move_edge(i % 6);
+      apply_now(3'b100);
+      read_working_set(LANES);
+    endtask
+
+    virtual task body();
+      longint switch_slot;
+      strobe_probe = new();
+      env.mon.add_listener(strobe_probe);
+      sync_rounds = 0;
+      move_rounds = 0;
+      default_traffic();
+      env.traffic.sync_period = 0;
+      env.apb.idle_chance = 0.0;
+      hw_reset();
+      freeze(1);
+      stage_random(LANES, 1);
+      apply_now(3'b111);
+      rounds(27, 12);
+      switch_at_sync(1'b1, random_map(), switch_slot);
+      wait_slots(20);
+      stage_random(LANES, 1);
+      apply_now(3'b111);
+      rounds(18, 6);
+      check(sync_rounds == 45 && move_rounds == 18, "every timed sequence ran");
+      read_status_block();
+    endtask
+  endclass
+
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
     string name;
@@ -2620,6 +2976,10 @@ package tic_tests_pkg;
       end
       "switch_irq_timing": begin
         tic_test_switch_irq_timing t = new(vif, longint'(seed));
+        test = t;
+      end
+      "stage_edges": begin
+        tic_test_stage_edges t = new(vif, longint'(seed));
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);
