@@ -423,7 +423,9 @@ holds the post-landing pair, computed from the working set when the event is acc
    d' = clamp(d - (new_code - old_code) * step, -31457, +31457)
    e' = (d' * d' + 2^14) >> 15
 
-An event written by an APB transfer that completes at edge k is accepted at edge k. Its strobe slot is
+An event written by an APB transfer that completes at edge k is accepted at edge k. The codes, steps
+and skews it uses are those at acceptance, so later writes of ``TRIM_STAGE``, ``TRIM_STEP`` or the
+staging set, which are allowed while it is busy, do not change it. Its strobe slot is
 the first slot n of at least k + 4 with free(n) of at least 2. The
 codes go out with the strobe. On the landing slot a landing commit copies the working set with the
 event's channels replaced by the held pairs, and writes the pairs into the working set in the same
