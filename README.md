@@ -81,7 +81,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Input-to-output latency | at most 24 clocks, equal in every mode | 15 clocks in every mode of both builds | `make test` (zero_coef) |
 | Zero coefficients | output equals input bit for bit | bit-exact against the reference model | `make test` (zero_coef) |
 | Frames flagged by a mode switch | at most 8 | S + 3, at most 8 with S = 5 | `make test` (mode_context) |
-| Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches and calibration resets | no invalid frame, no frame mixing two sets | 0 mismatches in 142 runs | `make test` (coef_random, ring_review, trim_moves, mode_context, cal_reset) |
+| Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches and calibration resets | no invalid frame, no frame mixing two sets | 0 mismatches in 148 runs | `make test` (coef_random, ring_review, trim_moves, mode_context, cal_reset) |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual), -80.1 dBc or better single | `make test` (static_trimmed) |
 | Corrector spurs, skews over the whole digital range of 0.03 Ts | -70 dBc | worst -63.6 dBc, missed | `make test` (static_accuracy, known issue) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs | Table I | within 0.0023 Ts of Table I | `make theory-quick` |
