@@ -306,8 +306,8 @@ mode is changed by
 - a calibration reset, which clears it,
 - loop write-backs from the estimators, one channel per cycle through a single write port.
 
-A loop write-back is a read-modify-write. A write-back presented in the cycle after edge t is stored
-at edge t + 1, with its e. It carries the epoch at which it read the set. The epoch
+A loop write-back is a read-modify-write. A write-back presented in the cycle after edge t is registered
+at edge t + 1, its e is formed, and it is stored at edge t + 2 together with e. It carries the epoch at which it read the set. The epoch
 advances on every software apply, mode switch, calibration reset, and at the start and at the landing of
 every trim event, and the port drops a write-back whose epoch is stale. A loop write-back in the same
 cycle as a commit that changes the working set is dropped. Write-backs are dropped, not held, so a loop
@@ -426,7 +426,8 @@ holds the post-landing pair, computed from the working set when the event is acc
 An event written by an APB transfer that completes at edge k is accepted at edge k. The codes, steps
 and skews it uses are those at acceptance, so later writes of ``TRIM_STAGE``, ``TRIM_STEP`` or the
 staging set, which are allowed while it is busy, do not change it. Its strobe slot is
-the first slot n of at least k + 4 with free(n) of at least 2. The
+the first slot n of at least k + TRIM_PREP with free(n) of at least 2, where TRIM_PREP = M + 4 leaves
+time to prepare the held pairs of all M channels through one multiplier and one squarer. The
 codes go out with the strobe. On the landing slot a landing commit copies the working set with the
 event's channels replaced by the held pairs, and writes the pairs into the working set in the same
 cycle. A sync commit between strobe and landing copies the plain working set, which is right because the
@@ -493,115 +494,383 @@ commit, software moves refused). The sample path keeps running throughout.
 Calibration plane
 =================
 
-The estimators tap the corrected output z. This section fixes their formats and rules. The figures
-behind the estimator structure are in the estimator notes (doc/estimator.rst).
+The calibration plane watches the corrected output and moves the coefficients and the trim codes. It
+works per group: in single-input mode one group of K = M channels, in dual-input mode two groups of
+K = M/2. Channel c of group g is logical lane gK + c, channel indices wrap around the group, and we
+write K = 2^kappa. Nothing in this section ever crosses a group boundary.
 
-Eligibility
------------
+The plane taps the beat of slot n, as it leaves on the stream at edge n + 15, together with the mode,
+generation and restart flag of the slot. Every time below is an edge number relative to a slot
+number. When a value "is set at edge X", a read that completes at edge X + 1 or later shows it.
 
-A slot of group g is eligible for estimator updates when it is valid, not flagged discontinuous, not in
-a warm-up period, and no clipped sample lies in slots n-1, n or n+1 of the group.
+Generation and restart
+----------------------
 
-Qualification windows
----------------------
+The block keeps a 3-bit generation counter. It advances on the slot of a mode switch, on the slot where
+a calibration reset is taken, on the slot of an apply that includes SKEW, and on slot k + 1 after a write
+of ``EST_CTRL`` that changes EST_REF completes at edge k. Every slot carries the generation it was
+taken with. A slot that is the switch slot of a mode switch, or the slot where a calibration reset is
+taken, carries the *restart* flag.
 
-The calibration plane works in windows of W = 2^w slots, w in ``EST_WINDOW`` (8 to 16). tic_qual keeps
-its own window sums, which are not gated. At the end of each window a group qualifies when all of these
-hold:
+A result of the plane (loop write-backs, an acquisition pass, a tracking event) belongs to the
+generation of the last slot of its window. Nothing of a window's work starts when that is not the
+present generation at the read point (below), and an automatic event is refused when its generation is
+not the present one at its request. Together with the epoch of the write port, this is how a mode
+switch, a calibration reset, a skew load or a reference change cancels work already in flight.
+
+Windows
+-------
+
+The plane counts windows of W = 2^w slots at the tap. A window starts at slot 0 after hardware reset,
+on the slot after the last slot of the previous window, and on every slot with the restart flag. A
+restart ends the window in progress without a decision. Each window uses the calibration registers
+(``EST_*``, ``QUAL_*``, ``OG_GAIN``, ``TRACK_*``, ``ACQ_*``, ``TRIM_THRESHOLD``, ``LEARN_*``) as they
+stand after edge S + 16, S being its first slot, so a change under traffic takes effect at the next
+window start. ``CTRL.FREEZE`` is the exception and is used as it stands at each decision below.
+
+Below, E is the last slot of a window, and the window's work follows a fixed schedule.
 
 .. list-table::
    :header-rows: 1
 
-   * - Statistic
-     - Test
-     - Tone at f
-     - Gaussian flat to 0.2 fs
-     - White noise
-   * - bandwidth, sum C / (2 sum P)
-     - inside [``QUAL_BW_LO``, ``QUAL_BW_HI``]
-     - 1 - cos(2 pi f / fs), 0.937 at 0.24 fs
-     - 0.243
-     - 1.0
-   * - lag ratio, sum C2 / sum C
-     - above ``QUAL_LAG``
-     - at least 2.1 inside fs/4
-     - at least 2.1
-     - 1.0
-   * - power, sum P
-     - above ``QUAL_POWER``
-     -
-     -
-     -
-   * - clipped slots
-     - below ``QUAL_CLIP``
-     -
-     -
-     -
-   * - mean channel variance / group variance
-     - above ``QUAL_VAR``
-     - near 0 at a multiple of fs/K
-     - 1
-     - 1
-   * - spread of channel variances about their mean
-     - below ``QUAL_SPREAD``
-     - large at odd multiples of fs/(2K)
-     - small
-     - small
+   * - Edge
+     - Name
+     - Work
+   * - E + 48
+     - decision (CAL_DECIDE)
+     - qualification decided, committed state updated or restored, working set and epoch read
+   * - E + 160 + i
+     - write-backs (CAL_WRITE)
+     - write-back i stored (presented after edge E + 158 + i). i = l: offset of lane l; i = M + l: gain
+       of lane l; i = 2M + l: skew of lane l
+   * - E + 160 + 3M
+     - event (CAL_EVENT)
+     - loop commit request, acquisition or tracking event request, ``ACQ_EST`` and interrupts
 
-Gated estimators keep a live and a committed state. Eligible slots update the live state. At the end of
-a window that qualifies, the committed state takes the live state. At the end of a window that fails,
-the live state is restored from the committed state. Loops read only committed state. Parameter changes
-take effect at the next window start. A mode switch and a calibration reset clear both live and committed
-state and mark it invalid, and the loops wait for the first window that qualifies in the new mode.
+The first 32 slots of every window (QUAL_BLANK) are never eligible, so no estimator changes between
+the last eligible slot of a window and its decision. The schedule of one window ends before the
+decision of the next, since W is at least 256.
 
-MSD bank
+Eligibility and sample terms
+----------------------------
+
+Slot n is eligible for group g when it is valid, not flagged discontinuous, not among the first 32 slots
+of its window, and no lane of group g has its clip flag set in slots n - 1, n or n + 1. The blank and the
+unsettled slots after a restart are the warm-up.
+
+With z_c[n] the 16-bit output of channel c in slot n, the sample terms of channel c are
+
+.. code-block:: text
+
+   u_L(c)[n] = (z_c[n] - z_(c-L)[n])^2          L = 1, 2, 3, c >= L          32-bit unsigned
+   u_L(c)[n] = (z_c[n] - z_(c-L+K)[n-1])^2      c < L (wrap pairs)
+   q(c)[n]   = z_c[n]^2                                                    31-bit unsigned
+
+so u_L(c) is the pair that ends on channel c, eq. (4) of the reference paper for L = 1.
+
+Estimator state
+---------------
+
+Each channel has a live and a committed copy of
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Unit
+     - Format
+     - Sample
+   * - C_L(c), L = 1, 2, 3
+     - tic_msd
+     - 48-bit unsigned
+     - u_L(c)
+   * - P(c)
+     - tic_offgain
+     - 48-bit unsigned
+     - q(c)
+   * - A(c)
+     - tic_offgain
+     - 48-bit signed
+     - z_c
+
+and each group a live and committed count of eligible slots since its last clear, saturating at 2^17,
+and a committed-valid flag. On every eligible slot of its group a state S with sample x is updated
+with k = BETA_K of the window, eq. (11) with beta = 2^-k:
+
+.. code-block:: text
+
+   S <- S - (S >> k) + (x << (16 - k))                     k <= 16
+   S <- S - (S >> k) + ((x + 2^(k - 17)) >> (k - 16))      k > 16
+
+The shifts are logical for C and P and arithmetic for A. S settles at 2^16 times the mean of x. P and A
+always use this recursion. C uses it too, except while the group's MSD bank is in block mode (an
+acquisition pass with RECURSIVE = 0), where C <- C + u for the first N = 2^b eligible slots after the
+clear (b = BLOCK_LOG2), eq. (10), and later eligible slots leave C unchanged. The sum of 2^16 values
+below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input.
+
+At the decision edge E + 48 each group's committed state takes its live state if the window qualifies
+and is marked valid, and otherwise its live state is restored from the committed state. On a slot with
+the restart flag, before that slot is used, the live and committed state of both groups are cleared,
+the counts zeroed and the committed-valid flags cleared. The sequencer also clears C and the count of a
+group (live and committed) at the start of a window, at edge S + 16, when a pass or tracking starts
+(see Calibration sequence). The restart clear takes effect at edge R + 16. When a restart, a sequencer
+clear and a decision meet at one edge, the restart comes first and the clear second. The clip lookahead
+groups the lanes of slots n - 1 and n + 1 by the mode of slot n.
+
+Qualification
+-------------
+
+tic_qual decides each window from sums that are not gated. They run over every slot n of the window,
+valid or not (an invalid slot has z = 0), with W = 2^w:
+
+.. code-block:: text
+
+   SC1 = sum_n sum_c u_1(c)[n]     SC2 = sum_n sum_c u_2(c)[n]      SP = sum_n sum_c q(c)[n]
+   S1(c) = sum_n z_c[n]            S2(c) = sum_n q(c)[n]            clips = slots with a clipped lane
+   V(c)  = (W S2(c) - S1(c)^2) >> 2w
+   SV    = sum_c V(c)
+   G     = (K W SP - (sum_c S1(c))^2) >> (2w + 2 kappa)
+
+V(c) is the channel's variance and G the group's, both in output LSB squared and rounded down. The
+window qualifies for group g when all seven checks pass. Bit i of the group's fail reasons is set when
+check i fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Check
+     - Passes when
+   * - 0
+     - bandwidth low
+     - SC1 x 2^14 >= SP x ``QUAL_BW_LO``
+   * - 1
+     - bandwidth high
+     - SC1 x 2^14 <= SP x ``QUAL_BW_HI``
+   * - 2
+     - lag ratio
+     - SC2 x 2^12 > SC1 x ``QUAL_LAG``
+   * - 3
+     - power floor
+     - SP >= ``QUAL_POWER`` x 2^(w + kappa)
+   * - 4
+     - clipped slots
+     - clips < ``QUAL_CLIP``
+   * - 5
+     - variance ratio
+     - SV x 2^16 > ``QUAL_VAR`` x K x G
+   * - 6
+     - variance spread
+     - abs(K V(c) - SV) x 2^16 <= ``QUAL_SPREAD`` x SV for every channel c
+
+The bandwidth statistic SC1 / (2 SP) is 1 - cos(2 pi f / fs) for a tone (0.937 at 0.24 fs), 0.243 for
+Gaussian input flat to 0.2 fs and 1.0 for white noise. The lag ratio SC2 / SC1 is 1.0 for white noise
+and at least 2.1 for any input inside fs/4. A tone at a multiple of fs/K is a constant in each channel,
+so SV is near zero, and a tone at an odd multiple of fs/(2K) gives channel variances that depend on the
+channel's phase and fail the spread check. ``QUAL_STATUS``, the counters and the loss interrupts are set
+at edge E + 48. ``IRQ_STATUS.QUAL_LOSS0`` or ``QUAL_LOSS1`` is set when the group fails and its previous
+decision since the last restart passed. A restart clears the counts and the memory of the previous
+decision. In single-input mode only group 0 is decided, and the status of group 1 keeps its last value.
+
+Offset and gain loops
+---------------------
+
+The loops of group g run on a window that qualifies for g, when the window's ENABLE is set, FREEZE is
+0 before edge E + 48, the committed state is valid and the window's generation is the present one. They
+use the committed A and P after the decision and the working set o, g of the running mode as it stands
+after edge E + 48 (the read point). rne16 rounds x / 2^16 to the nearest integer, ties to even, so the
+updates carry no bias.
+
+.. code-block:: text
+
+   e(c)  = A(c) - ((sum_c A(c)) >>> kappa)
+   do(c) = (e(c) >>> OFFSET_SHIFT) - ((sum_c o(c)) << (12 - kappa))
+   o'(c) = clamp(o(c) + rne16(do(c)), -2048, 2047)
+
+   Pm    = (sum_c P(c)) >> kappa,   lambda = position of the leading one of Pm
+   f(c)  = P(c) - Pm,               h = lambda + GAIN_SHIFT - 33
+   q(c)  = f(c) >>> h  when h >= 0,  f(c) << -h  otherwise
+   dg(c) = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
+   g'(c) = clamp(g(c) + rne16(dg(c)), -32768, 32767)
+
+The offset loop drives every channel's mean to the group mean and the gain loop every channel's power
+to the group mean power, with the inverse of the mean power taken as a power of two. The second term of
+each update is the common-mode leakage, 2^-4 of the group mean of o or g per window, so the group means
+stay at zero. When Pm is zero the gains are left as they are. OFFSET_SHIFT and GAIN_SHIFT come from
+``OG_GAIN``.
+
+Calibration sequence
+--------------------
+
+Every group of every mode's context has a calibration state, SETTLE, ACQUIRE or TRACK, with a settled
+count, a pass count and a tracking count. After hardware reset all are in SETTLE with zero counts. A
+calibration reset returns the running mode's groups to SETTLE with zero counts, clears the tracker
+fractions and stops step learning. A mode switch keeps each context, so a mode switched back to resumes
+tracking. Nothing of the sequence advances while FREEZE is 1 or ENABLE is 0, and the estimators keep
+running.
+
+- SETTLE: each window on which the group's offset and gain loops run adds one to the settled count. When
+  it reaches ``ACQ_SETTLED`` the group enters ACQUIRE and its first pass starts.
+- ACQUIRE: a pass starts by clearing C at the next window start. The pass is complete on a window that
+  qualifies with a committed count of at least 2^b. The solver then runs, and its event is requested at
+  edge E + CAL_EVENT. When the event is accepted the group waits for its landing, the pass count then
+  increments, and the group starts its next pass or, after ``ACQ_PASSES`` passes, enters TRACK and sets
+  ``IRQ_STATUS.ACQ_DONE`` at the edge after the landing slot. A pass whose event is not accepted, or whose
+  result is dropped, is repeated.
+- TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
+  recursive mode. The tracker runs on a window that qualifies with a committed count of at least
+  2^min(k + 2, 17), so the recursion has settled.
+
+The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window that starts
+after the decision edge. The clear after a landing on slot L applies to the first window whose first
+slot is L or later. A mode switch while a pass waits for its landing makes that pass repeat when the mode
+returns. The offset and gain loops run in every state.
+
+Acquisition
+-----------
+
+The solver works on the committed lag-1 MSDs of the group, eq. (9) with the noise term of eq. (13). The
+noise term is scaled to the accumulator, 2^b in block mode and 2^16 in recursive mode. ref is EST_REF
+modulo K.
+
+.. code-block:: text
+
+   v(c)  = C_1(c) - 2 EST_SIGMA2 x 2^b (block) or x 2^16 (recursive); when negative, 0 and counted
+   r(c)  = floor(sqrt(v(c)))
+   B     = sum_c r(c)                          no result when B = 0
+   j(m)  = (m - ref) mod K
+   Q(m)  = sum over i = 1 to j(m) of r(ref + i)
+   s(m)  = floor((K Q(m) 2^20 + floor(B / 2)) / B) - j(m) 2^20          2^-20 Ts, signed
+
+s(m) is the skew of channel m relative to the reference, positive when m samples late, and is shown in
+``ACQ_EST`` at edge E + CAL_EVENT. The split of a pass, for every channel m other than the reference, with
+d(m), the code and the step of the running mode at the read point:
+
+.. code-block:: text
+
+   t(m)    = d(m) + s(m)
+   n(m)    = sign(t) x floor((abs(t) + floor(step / 2)) / step)
+   code'   = clamp(code + n(m), 0, 127)
+
+The pass is an event on every channel of the group with the new codes code' and the held pairs
+d' = clamp(t(m) - (code' - code) x step, -31457, +31457), so a whole pass moves several codes at once and
+the fine skew keeps only the remainder. The reference channel keeps its code and its d.
+``IRQ_STATUS.EST_RANGE`` is set at edge E + CAL_EVENT when a code or a held d' of the pass had to be
+clamped, that is when the estimate lies beyond the combined trim and digital range, and
+``IRQ_STATUS.TRIM_RAIL`` is set at the same edge when a code was clamped. The square root and the divider are
+pipelined, shared and accept one operand per cycle.
+
+Tracking
 --------
 
-For every adjacent pair of a group, the wrap pair included, the bank forms u = (z_m[n] - z_{m-1}[n])^2 and
-for the wrap pair u = (z_0[n] - z_{K-1}[n-1])^2, eq. (4) and (10) of the reference paper. u is 32-bit
-unsigned. The accumulators are 48-bit unsigned with 16 fraction bits in recursive mode.
+The tracker runs on the committed state of a group in TRACK, at the read point, under the same conditions
+as the offset and gain loops. It follows the estimator notes (doc/estimator.rst, Recommendation) in
+the integer form below. w(L, j) are the six weights and f0, f1, f2 the three filter coefficients of the
+running mode (``TRACK_WEIGHT``, ``TRACK_FILTER``, signed with 12 fraction bits). bitlen(x) is the number
+of bits of x without leading zeros.
 
-- Block mode, eq. (10): C is the sum of N = 2^b eligible values of u, b from 4 to 16, so it cannot
-  overflow.
-- Recursive mode, eq. (11) with beta = 2^-k, k from 4 to 20:
-  ``C <- C - (C >> k) + (u << (16 - k))`` for k up to 16, and
-  ``C <- C - (C >> k) + ((u + 2^(k-17)) >> (k - 16))`` for k above 16. C settles at 2^16 E[u], so it
-  holds the largest possible u. Both shifts are logical.
+.. code-block:: text
 
-The bank keeps the same accumulators for the lag-2 and lag-3 differences (z[t] - z[t - l])^2 of every
-channel, wrap pairs included, and per-channel sums of z and z^2 with the same recursion. The
-qualification uses the lag-1 and lag-2 sums, and the tracker uses all three lags.
+   SC_L  = sum_c C_L(c),   SP = sum_c P(c)             no update when SP = 0 or SC_1 = 0
+   sh    = max(0, bitlen(SP) - 32)
+   kL    = min(floor(((SC_L >> sh) << 17) / (SP >> sh)), 2^26 - 1)
+   D_L(c)= C_L(c) - ((kL x (P(c) + P(c - L))) >> 18)
+   e(m)  = (sum over L = 1..3, j = 0..1 of w(L, j) (D_L(m - j) - D_L(m + L + j))) >>> 12
+   sh1   = max(0, bitlen(SC_1) - 32),  a = abs(e(m)) >> sh1,  den = SC_1 >> sh1
+   y(m)  = 2^25 - 1                  when a K >= den 2^5
+           floor(a K 2^20 / den)     otherwise,  with the sign of e(m)
 
-Acquisition and tracking
-------------------------
+kL is kappa_L = SC_L / (2 SP) with 18 fraction bits, and y(m) is the channel's error normalized by
+the group mean of C_1. The ring is solved by two cyclic prefix
+sums, each less its mean, and filtered across the ring:
 
-Acquisition solves eq. (9) with the noise term of eq. (13): per pair v = C - 2 sigma^2 with sigma^2
-from ``EST_SIGMA2``, clamped to zero when negative (each clamp is counted), r = sqrt(v), B the group mean
-of r, A_m the cyclic sum of r from the reference channel ``EST_REF``, and skew A_m / B - (m - ref). The
-first pass starts after the offset and gain loops have been settled for ``ACQ_SETTLED`` windows. Each
-pass hands its result to the trim split.
+.. code-block:: text
 
-Tracking works once per committed window on MSDs measured after correction. Per lag l from 1 to 3,
-kappa_l = sum C_l / (2 sum P) comes from the shared divider, and the normalized deviation
-D_l(c) = C_l(c) - kappa_l (P(c) + P(c - l)) is formed at full accumulator precision. It has zero mean for
-any stationary input once the skews are corrected, and no first-order gain term. The channel error is
-e_m = sum over l = 1 to 3 and k = 0 to 1 of w(l, k) (D_l(m - k) - D_l(m + l + k)), divided by the group
-mean of C_1, with channel indices wrapping around the group and six weights per mode in registers. The
-ring is solved first (2 r_m - r_(m-1) - r_(m+1) = e_m with zero mean, by two cyclic prefix sums), then
-a symmetric 5-tap filter across the channel ring is applied, and d_m is updated with loop gain
-``TRACK_GAIN``, halved each time the window count doubles. Common-mode leakage pulls the group mean of d
-to zero, and anti-windup stops integration toward the clamp. The estimator notes give the figures
-behind this structure and the default weights. It replaces the plain lag-1 neighbor imbalance, which
-leaves the skew error at 0.013 Ts at K = 32 after 2^17 frames. The offset and gain loops carry the same common-mode
-leakage and round their updates without bias, so the group means of o and g cannot drift.
+   y'(m)  = y(m) - ((sum y) >>> kappa)
+   S1(m)  = sum over j <= m of y'(j),    S1'(m) = S1(m) - ((sum S1) >>> kappa)
+   S2(m)  = sum over j <= m of S1'(j),   S2'(m) = S2(m) - ((sum S2) >>> kappa)
+   r(m)   = -S2'(m - 1)
+   v(m)   = (f0 r(m) + f1 (r(m - 1) + r(m + 1)) + f2 (r(m - 2) + r(m + 2))) >>> 12
+
+so that 2 r(m) - r(m - 1) - r(m + 1) = y'(m) up to rounding. The tracker keeps 8 fraction bits of d per
+channel in each mode's context, and n counts the updates since the group entered TRACK (saturating at
+65535, held while frozen). With s = min(TRACK_INIT + floor(log2(n + 1)), TRACK_FLOOR):
+
+.. code-block:: text
+
+   X(m)   = d(m) x 256 + frac(m)
+   leak   = (sum_m X(m)) >>> (kappa + 4)
+   dx(m)  = ((v(m) << 8) >>> s) - leak,   0 when d(m) = +31457 and dx > 0, or d(m) = -31457 and dx < 0
+   X'(m)  = clamp(X(m) + dx(m), -31457 x 256, 31457 x 256)
+   d'(m)  = X'(m) >>> 8,   frac'(m) = X'(m) mod 256
+
+The loop gain halves each time the update count doubles, down to the floor, which keeps slow drift
+tracked. The leakage holds the group mean of d at zero, and the clamp test is the anti-windup. frac is
+kept when d' is presented to the write port, even if the port then drops the write.
+
+Write-backs and events
+----------------------
+
+Write-backs use the working-set write port with the epoch read at edge E + 48, so each is dropped when a
+software apply, a mode switch, a calibration reset or a trim event start or landing has come between. The
+offset and gain of every lane whose loops ran, and the skew of every lane whose tracker ran, are written
+in the schedule of the table under Windows, even when unchanged. At edge E + CAL_EVENT the plane requests
+a deferrable loop commit when it wrote anything for this window (first considered for slot
+E + CAL_EVENT itself), and requests at most one automatic trim
+event: the acquisition event of a group whose pass completed (group 0 first), or else a tracking event.
+
+A tracking event covers every channel m other than the reference of the groups whose tracker ran, with
+abs(d(m)) above ``TRIM_THRESHOLD`` in the working set at the request. Each moves by one code toward the
+sign of d(m), with the held pair d' = clamp(d - sign(d) x step). A channel whose code is at 127 (or 0)
+and would step up (or down) is not moved, and ``IRQ_STATUS.TRIM_RAIL`` is set.
+
+An automatic event is accepted at its request edge k when FREEZE is 0, ENABLE is set, no event is busy,
+no apply is pending, no calibration reset is pending and the generation is the present one. Otherwise it
+is dropped and ``ERR.AUTO_DROPPED`` is set. An accepted event follows the rules of every trim event
+(Trim events): its strobe slot is the first slot of at least k + TRIM_PREP with two banks free, and its
+held pairs land with a landing commit.
 
 Step learning
 -------------
 
-After each single-code step, the change of d_m - d_ref over ``LEARN_PERIOD`` windows, with the
-precompensation applied, updates the channel's learned step by a fraction 2^-``LEARN_SHIFT``. Using the
-difference from the reference cancels the common-mode shift that the leakage adds after every landing.
-A code at 0 or 127 stops further steps in that direction and sets ``IRQ_STATUS.TRIM_RAIL``.
+Each channel of a group in TRACK has a learner in the running mode's context. With v(m) = d(m) - d(ref) at
+the read point of every tracker update of the group:
+
+- Every ``LEARN_PERIOD`` tracker updates of the group, each channel takes trend(m) = v(m) - last(m) and
+  last(m) = v(m).
+- A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle and
+  abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. At the
+  landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
+- On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
+  obs = v(m) - x0 - trend(m) and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1888, 65535)
+  at that read point, and goes idle.
+- Another event on channel m, a mode switch or a calibration reset makes the learner idle.
+
+Since the tracker closes the error of a landing whose step was wrong, the change of d(m) - d(ref) after
+it is the step error, and the difference from the reference removes the common shift of the leakage.
+
+Capture buffer
+--------------
+
+The capture buffer stores 256 consecutive slots in the RAM macros. A write of ``CAPTURE_CTRL`` with ARM
+set that completes at edge k, while no capture runs, arms it. Without AT_SYNC it stores slots k + 1 to
+k + 256, and with AT_SYNC slots n to n + 255, n being the first slot from k + 1 on whose
+``frame_sync_i`` is high. Each stored frame holds, for SOURCE 0, the slot's TDATA and TUSER as the
+stream carries them, and for SOURCE 1 the lane-mapped input: 16 x the ingest sample of every logical
+lane, the clip flags in TUSER bits M - 1 to 0 and zero discontinuity bits. Invalid slots store zeros.
+DONE and ``IRQ_STATUS.CAPTURE_DONE`` are set at edge n_last + 16, n_last being the last stored slot.
+Arming clears DONE. Any write of ``CAPTURE_CTRL`` while a capture runs is refused with
+``ERR.CAPTURE_REFUSED`` and changes nothing. Mode switches and calibration resets do not affect a
+capture, and hardware reset stops it and clears DONE.
+
+ARM reads 1 from edge k + 1 until edge n_last + 16, where DONE rises. DONE (bit 8) is read-only and
+ignored on write. A write of ``CAPTURE_CTRL`` with bits outside its fields completes with PSLVERR and,
+even while a capture runs, does not set ``ERR.CAPTURE_REFUSED``.
+
+``CAPTURE[f][w]`` at 0x4000 + 128 f + 4 w reads word w of stored frame f (f = 0 is the first stored
+slot). Words 0 to M/2 - 1 hold lanes 2w (bits 15 to 0) and 2w + 1 (bits 31 to 16), word 16 holds TUSER
+bits 31 to 0 and, in the large build, word 17 holds TUSER bits M + 1 to 32. A read of another word, or a
+read while DONE is 0, completes with PSLVERR. Every read that completes with PSLVERR returns zero.
 
 Registers
 =========
@@ -673,7 +942,8 @@ Control and status
    * - 0x001C
      - ``ERR``
      - W1C
-     - [0] APPLY_REFUSED. [1] SWITCH_REFUSED. [2] MOVE_REFUSED. [3] SYNC_HELD.
+     - [0] APPLY_REFUSED. [1] SWITCH_REFUSED. [2] MOVE_REFUSED. [3] SYNC_HELD. [4] CAPTURE_REFUSED.
+       [5] AUTO_DROPPED.
    * - 0x0020
      - ``IRQ_STATUS``
      - W1C
@@ -775,61 +1045,151 @@ extended to 32 bits.
 Calibration plane registers
 ---------------------------
 
-These registers belong to the estimators, the capture buffer and the snapshots. Their addresses are
-fixed here. Their fields are refined together with the estimator RTL.
+Every field below is range-checked on write, and a write with a field out of range, or with bits set
+outside the fields, completes with PSLVERR and has no effect. The values a window uses are those after
+edge S + 16 of its first slot (see Windows).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 8 60
+   :widths: 10 18 8 64
 
    * - Address
      - Name
      - Access
-     - Fields
+     - Fields (reset)
    * - 0x0040
      - ``CAPTURE_CTRL``
      - RW
-     - [0] ARM, [1] AT_SYNC, [2] SOURCE (0 corrected output, 1 lane-mapped input), [8] DONE (RO).
+     - [0] ARM, write 1 to arm, reads 1 while a capture is armed or storing (0). [1] AT_SYNC (0).
+       [2] SOURCE, 0 corrected output, 1 lane-mapped input (0). [8] DONE, read-only (0).
    * - 0x1000
      - ``EST_CTRL``
      - RW
-     - [0] RECURSIVE, [5:1] BETA_K (4 to 20), [12:8] BLOCK_LOG2 (4 to 16), [20:16] EST_REF channel.
+     - [0] RECURSIVE, acquisition on the recursive estimate (0). [5:1] BETA_K, 4 to 20 (8).
+       [12:8] BLOCK_LOG2, 4 to 16 (13). [20:16] EST_REF, below M (0). [24] ENABLE (0).
    * - 0x1004
      - ``EST_WINDOW``
      - RW
-     - [4:0] w (8 to 16).
+     - [4:0] w, 8 to 16 (8).
    * - 0x1008
      - ``EST_SIGMA2``
      - RW
-     - [31:0] sigma^2 in u units (output LSB squared).
-   * - 0x100C to 0x1020
-     - ``QUAL_BW_LO``, ``QUAL_BW_HI``, ``QUAL_LAG``, ``QUAL_POWER``, ``QUAL_CLIP``, ``QUAL_VAR``
+     - [31:0] sigma^2 per sample in output LSB squared (0).
+   * - 0x100C
+     - ``QUAL_BW_LO``
      - RW
-     - qualification bounds
+     - [15:0] lower bandwidth bound, 2^-15 units (131, 0.004).
+   * - 0x1010
+     - ``QUAL_BW_HI``
+     - RW
+     - [15:0] upper bandwidth bound, 2^-15 units (32768, 1.0, which admits inputs below fs/4).
+   * - 0x1014
+     - ``QUAL_LAG``
+     - RW
+     - [15:0] lag-ratio bound, 2^-12 units (6144, 1.5).
+   * - 0x1018
+     - ``QUAL_POWER``
+     - RW
+     - [31:0] power floor per sample in output LSB squared (1024).
+   * - 0x101C
+     - ``QUAL_CLIP``
+     - RW
+     - [15:0] clipped slots allowed per window, the window fails at this count (16).
+   * - 0x1020
+     - ``QUAL_VAR``
+     - RW
+     - [15:0] variance-ratio bound, 2^-16 units (32768, 0.5).
    * - 0x1024
      - ``QUAL_SPREAD``
      - RW
-     - qualification bound
-   * - 0x1030 to 0x103C
-     - ``TRACK_GAIN``, ``OG_GAIN``, ``ACQ_PASSES``, ``ACQ_SETTLED``
+     - [15:0] variance-spread bound, 2^-16 units (16384, 0.25).
+   * - 0x1028
+     - ``QUAL_STATUS``
+     - RO
+     - [6:0] fail reasons of group 0, [7] group 0 qualified, [14:8] and [15] the same for group 1. Last
+       decision (0).
+   * - 0x102C
+     - ``QUAL_COUNT``
+     - RO
+     - [15:0] qualified windows of group 0, [31:16] of group 1, saturating, cleared by a restart (0).
+   * - 0x1030
+     - ``TRACK_GAIN``
      - RW
-     - loop gains and acquisition control
-   * - 0x1040 to 0x104C
-     - ``TRIM_THRESHOLD``, ``LEARN_PERIOD``, ``LEARN_SHIFT``, ``EST_STATUS``
-     - RW, RO
-     - trim split and step learning
+     - [4:0] TRACK_INIT (4), [12:8] TRACK_FLOOR (12), 0 to 31 each, TRACK_FLOOR not below TRACK_INIT.
+   * - 0x1034
+     - ``OG_GAIN``
+     - RW
+     - [3:0] OFFSET_SHIFT (1), [11:8] GAIN_SHIFT (2).
+   * - 0x1038
+     - ``ACQ_PASSES``
+     - RW
+     - [3:0] passes, 1 to 15 (3).
+   * - 0x103C
+     - ``ACQ_SETTLED``
+     - RW
+     - [7:0] windows of offset and gain loops before the first pass (16).
+   * - 0x1040
+     - ``TRIM_THRESHOLD``
+     - RW
+     - [15:0] abs(d) above which tracking moves a code, 1048 to 31457 in 2^-20 Ts (3146, 0.003 Ts).
+   * - 0x1044
+     - ``LEARN_PERIOD``
+     - RW
+     - [7:0] tracker updates per learning observation, 1 to 255 (16).
+   * - 0x1048
+     - ``LEARN_SHIFT``
+     - RW
+     - [3:0] learning fraction 2^-LEARN_SHIFT (2).
+   * - 0x104C
+     - ``EST_STATUS``
+     - RO
+     - [1:0] state of group 0 (0 SETTLE, 1 ACQUIRE, 2 TRACK), [3:2] of group 1, [7:4] passes done by
+       group 0, [11:8] by group 1, [13:12] committed-valid per group, [31:16] solver clamps, saturating.
+       Running mode (SETTLE, 0).
    * - 0x1100
      - ``SNAPSHOT``
      - RW
-     - [0] write 1 to capture every 48-bit accumulator of the last committed window.
-   * - 0x2000
-     - ``SNAP_C[l]``
+     - [0] write 1 to take a snapshot, reads 0. [2:1] committed-valid per group at the snapshot,
+       read-only and ignored on write (0). The snapshot words reset to 0.
+   * - 0x1200
+     - ``ACQ_EST[l]``
      - RO
-     - three words per pair: [15:0], [31:16] and [47:32] of C, at 0x2000 + 16 l.
+     - last acquisition estimate s of channel l, 2^-20 Ts, sign extended (0).
+   * - 0x1300
+     - ``TRACK_WEIGHT_SINGLE[i]``
+     - RW
+     - six words, i = 0 to 5 for w(1,0), w(1,1), w(2,0), w(2,1), w(3,0), w(3,1), [15:0] signed with 12
+       fraction bits (4096, 0, 0, 0, 0, 0).
+   * - 0x1320
+     - ``TRACK_WEIGHT_DUAL[i]``
+     - RW
+     - the same for dual-input mode.
+   * - 0x1340
+     - ``TRACK_FILTER_SINGLE[i]``
+     - RW
+     - three words f0, f1, f2, [15:0] signed with 12 fraction bits (4096, 0, 0).
+   * - 0x1350
+     - ``TRACK_FILTER_DUAL[i]``
+     - RW
+     - the same for dual-input mode.
+   * - 0x2000
+     - ``SNAP[q][l][w]``
+     - RO
+     - snapshot at 0x2000 + 0x200 q + 16 l + 4 w. q = 0, 1, 2 for C_1, C_2, C_3, 3 for P, 4 for A, 5 for
+       V(c) of the last decided window. w = 0, 1, 2 for bits [15:0], [31:16], [47:32] of the value, zero
+       extended, except that word 2 of A is sign extended. Word 3 is unmapped (0).
    * - 0x4000
      - ``CAPTURE[f][w]``
      - RO
-     - capture buffer, 256 frames, readable once stopped.
+     - capture buffer (see Capture buffer).
+
+The default weights and filter make the tracker the lag-1 neighbour imbalance with a ring solve, which
+is stable for every tone from 0.02 to 0.24 fs. The multi-lag sets of the estimator notes lower the skew
+noise on Gaussian input and can be loaded through these registers.
+
+A snapshot write that completes at edge k copies at edge k the committed state as it stands before edge
+k, so every word of every value comes from one window, and software reads it at leisure while the
+estimators run on.
 
 Reset
 =====

@@ -15,11 +15,11 @@ module tic_fd_fir
   localparam int unsigned D2_SHIFT = FIR_COEF_FRAC - D2_FRAC;
   localparam int unsigned D1_ACC_W = D1_W + D1_SHIFT;
   localparam int unsigned D2_ACC_W = D2_W + D2_SHIFT;
-  localparam int unsigned ACC_W = D2_ACC_W > D1_ACC_W ? D2_ACC_W : D1_ACC_W;
+  localparam int unsigned TREE_ACC_W = D2_ACC_W > D1_ACC_W ? D2_ACC_W : D1_ACC_W;
   localparam int unsigned DIGITS = 18;  // enough for any coefficient below 2^16 in magnitude
 
   typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [TREE_ACC_W-1:0] tree_acc_t;
   typedef logic signed [D1_ACC_W-1:0] d1_acc_t;
   typedef logic signed [D2_ACC_W-1:0] d2_acc_t;
   typedef logic [DIGITS-1:0] digits_t;
@@ -40,15 +40,16 @@ module tic_fd_fir
     return mask;
   endfunction
 
-  function automatic acc_t shift_add(input pair_t value, input digits_t plus, input digits_t minus);
-    acc_t sum;
+  function automatic tree_acc_t shift_add(input pair_t value, input digits_t plus,
+                                          input digits_t minus);
+    tree_acc_t sum;
     sum = '0;
     for (int unsigned position = 0; position < DIGITS; position++) begin
       if (plus[position]) begin
-        sum = sum + (acc_t'(value) <<< position);
+        sum = sum + (tree_acc_t'(value) <<< position);
       end
       if (minus[position]) begin
-        sum = sum - (acc_t'(value) <<< position);
+        sum = sum - (tree_acc_t'(value) <<< position);
       end
     end
     return sum;

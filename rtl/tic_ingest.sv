@@ -59,6 +59,7 @@ module tic_ingest
 
   // STAGE 2: CLIP FLAGS AND INVALID SLOTS
   logic             phys_valid_q;
+  logic             phys_sync_q;
   adc_t [LANES-1:0] phys_sample_d;
   adc_t [LANES-1:0] phys_sample_q;
   logic [LANES-1:0] phys_clip_d;
@@ -79,8 +80,10 @@ module tic_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phys_valid_q <= 1'b0;
+      phys_sync_q  <= 1'b0;
     end else begin
       phys_valid_q <= in_valid_q;
+      phys_sync_q  <= in_sync_q;
     end
   end
 
@@ -142,6 +145,7 @@ module tic_ingest
       map_meta_q <= '0;
     end else begin
       map_meta_q.valid <= phys_valid_q;
+      map_meta_q.sync  <= phys_sync_q;
       map_meta_q.ctrl  <= slot_ctrl_i;
     end
   end

@@ -97,8 +97,15 @@ package tic_pkg;
     COMMIT_DEFER   = 2'd3   // immediate apply, immediate switch, loop results
   } commit_src_e;
 
+  // GENERATION
+  localparam int unsigned GEN_W = 3;
+
+  typedef logic [GEN_W-1:0] gen_t;
+
   // Per-frame control decided by tic_ctx for the frame in the first ingest stage
   typedef struct packed {
+    logic  restart;    // switch slot or calibration reset slot, estimators start over
+    gen_t  gen;        // generation the slot was taken with
     logic  unsettled;  // trim codes of this frame's mode not yet landed
     mode_e mode;
     bank_t bank;
@@ -107,6 +114,7 @@ package tic_pkg;
   // Metadata travelling with every frame slot, valid or not
   typedef struct packed {
     logic        valid;
+    logic        sync;   // frame_sync_i of the slot
     frame_ctrl_t ctrl;
   } frame_meta_t;
 
@@ -184,8 +192,9 @@ package tic_pkg;
   } irq_e;
   localparam int unsigned IRQS = 8;
 
-  // Cycles from an accepted trim move to the first slot its event may start in
-  localparam int unsigned TRIM_PREP = 4;
+  // Cycles from an accepted trim event to the first slot it may strobe in. The held pairs of all lanes
+  // go through one multiplier and one squarer.
+  localparam int unsigned TRIM_PREP = LANES + 4;
 
   // REGISTER-SIDE INTERFACES
   localparam int unsigned COUNT_W = 16;
@@ -223,6 +232,7 @@ package tic_pkg;
     logic [MODES-1:0] map_ok;
     logic             freeze;
     logic             cal_reset_req;   // pulse
+    logic             ref_change;      // pulse, EST_REF written with a new value
   } ctx_cmd_t;
 
   typedef struct packed {
@@ -288,6 +298,295 @@ package tic_pkg;
     mode_e             mode;           // running mode
     skew_t [LANES-1:0] work_skew;      // running mode's working set
   } ctx_link_t;
+
+  // CALIBRATION PLANE
+  localparam int unsigned LAGS = 3;
+  localparam int unsigned ACC_W = 48;  // estimator accumulators, 16 fraction bits in recursive mode
+  localparam int unsigned ACC_FRAC = 16;
+  localparam int unsigned DIFF_SQ_W = 32;  // u = (z[t] - z[t-L])^2
+  localparam int unsigned POWER_SQ_W = 31;  // q = z^2
+  localparam int unsigned ELIG_COUNT_W = 18;  // eligible slots since a clear, saturating at 2^17
+  localparam int unsigned WSUM_W = 56;  // ungated group sums of one window
+  localparam int unsigned LANE_SUM_W = 32;  // S1(c), signed
+  localparam int unsigned LANE_SQ_SUM_W = 47;  // S2(c)
+  localparam int unsigned VAR_W = 31;  // V(c)
+  localparam int unsigned QUAL_CHECKS = 7;
+  localparam int unsigned EST_W = 26;  // acquisition estimate, 2^-20 Ts
+  localparam int unsigned BASE_W = 20;  // d + s of an acquisition event, 2^-20 Ts
+  localparam int unsigned TRACK_FRAC = 8;  // tracker fraction bits below d
+  localparam int unsigned WEIGHTS = 6;
+  localparam int unsigned FILTER_TAPS = 3;
+  localparam int unsigned TRACK_COEF_W = 16;  // weights and filter, 12 fraction bits
+  localparam int unsigned WINDOW_LOG2_MIN = 8;
+  localparam int unsigned WINDOW_LOG2_MAX = 16;
+  localparam int unsigned BETA_K_MIN = 4;
+  localparam int unsigned BETA_K_MAX = 20;
+  localparam int unsigned BLOCK_LOG2_MIN = 4;
+  localparam int unsigned BLOCK_LOG2_MAX = 16;
+
+  // Window schedule, in edges after the last slot E of a window
+  localparam int unsigned QUAL_BLANK = 32;  // first slots of a window that are never eligible
+  localparam int unsigned CAL_SUMS = 22;  // ungated window sums ready
+  localparam int unsigned CAL_DECIDE = 48;  // decision, commit or restore, read point
+  localparam int unsigned CAL_WRITE = 160;  // first loop write-back
+  localparam int unsigned CAL_EVENT = CAL_WRITE + 3 * LANES;  // loop commit and event request
+
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic signed [ACC_W-1:0] acc_signed_t;
+  typedef logic signed [TRACK_COEF_W-1:0] track_coef_t;
+  typedef logic signed [EST_W-1:0] estimate_t;
+  typedef logic signed [BASE_W-1:0] event_base_t;
+
+  typedef enum logic [1:0] {
+    CAL_SETTLE  = 2'd0,
+    CAL_ACQUIRE = 2'd1,
+    CAL_TRACK   = 2'd2
+  } cal_state_e;
+
+  // Calibration registers as written
+  typedef struct packed {
+    logic                                         enable;
+    logic                                         recursive;
+    logic [4:0]                                   beta_k;
+    logic [4:0]                                   block_log2;
+    lane_idx_t                                    est_ref;
+    logic [4:0]                                   window_log2;
+    logic [31:0]                                  sigma2;
+    logic [15:0]                                  bw_lo;
+    logic [15:0]                                  bw_hi;
+    logic [15:0]                                  lag;
+    logic [31:0]                                  power;
+    logic [15:0]                                  clip;
+    logic [15:0]                                  var_min;
+    logic [15:0]                                  spread;
+    logic [4:0]                                   track_init;
+    logic [4:0]                                   track_floor;
+    logic [3:0]                                   offset_shift;
+    logic [3:0]                                   gain_shift;
+    logic [3:0]                                   acq_passes;
+    logic [7:0]                                   acq_settled;
+    logic [15:0]                                  trim_threshold;
+    logic [7:0]                                   learn_period;
+    logic [3:0]                                   learn_shift;
+    track_coef_t [MODES-1:0][WEIGHTS-1:0]         weight;
+    track_coef_t [MODES-1:0][FILTER_TAPS-1:0]     filter;
+  } cal_cfg_t;
+
+  // tic_msd window events. start is high in the cycle after edge S + 16, done in the cycle after
+  // edge E + CAL_SUMS, restart in the cycle after edge R + 16 for a restart slot R, and cfg, mode and
+  // gen describe the window that ended.
+  typedef struct packed {
+    logic     start;
+    logic     done;
+    logic     restart;  // pulse, a slot with the restart flag reached the tap
+    mode_e    mode;
+    gen_t     gen;
+    cal_cfg_t cfg;
+  } window_t;
+
+  typedef struct packed {
+    logic [WSUM_W-1:0]  sum_c1;
+    logic [WSUM_W-1:0]  sum_c2;
+    logic [WSUM_W-1:0]  sum_p;
+    count_t             clips;  // saturating
+  } group_sums_t;
+
+  // Ungated sums of the window that ended, stable from edge E + CAL_SUMS to the next window's
+  typedef struct packed {
+    group_sums_t [GROUPS-1:0]                          group;
+    logic signed [LANES-1:0][LANE_SUM_W-1:0]          sum_z;
+    logic        [LANES-1:0][LANE_SQ_SUM_W-1:0]       sum_zz;
+  } window_sums_t;
+
+  // tic_qual decision, high in the cycle before edge E + CAL_DECIDE
+  typedef struct packed {
+    logic              decide;
+    logic [GROUPS-1:0] pass;
+  } qual_decision_t;
+
+  typedef struct packed {
+    logic [GROUPS-1:0][QUAL_CHECKS-1:0] reasons;    // failed checks of the last decision
+    logic [GROUPS-1:0]                  qualified;  // last decision
+    count_t [GROUPS-1:0]                count;      // qualified windows since the last restart
+    logic [GROUPS-1:0]                  loss;       // pulse with the decision
+    logic [LANES-1:0][VAR_W-1:0]        variance;   // V(c) of the last decided window
+  } qual_status_t;
+
+  // Per-slot terms from tic_msd to the mean and power estimators in tic_offgain
+  typedef struct packed {
+    logic                                 update;    // a tap slot is applied this cycle
+    logic [GROUPS-1:0]                    eligible;
+    logic                                 restart;   // clear live and committed state first
+    mode_e                                mode;
+    logic [4:0]                           beta_k;    // of the running window
+    sample_t [LANES-1:0]                  z;
+    logic [LANES-1:0][POWER_SQ_W-1:0]     zz;
+  } tap_terms_t;
+
+  // Committed MSD state
+  typedef struct packed {
+    acc_t [LANES-1:0][LAGS-1:0]             msd;    // [lane][L - 1]
+    logic [GROUPS-1:0][ELIG_COUNT_W-1:0]   count;
+    logic [GROUPS-1:0]                      valid;
+  } msd_state_t;
+
+  // Sequencer control of the MSD bank
+  typedef struct packed {
+    logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
+    logic [GROUPS-1:0] block;  // level, block mode (eq. (10)) for the group
+  } msd_ctrl_t;
+
+  // Committed mean and power
+  typedef struct packed {
+    acc_t [LANES-1:0]        power;
+    acc_signed_t [LANES-1:0] mean;
+  } og_state_t;
+
+  // Offset and gain loop run, high in the cycle after edge E + CAL_DECIDE
+  typedef struct packed {
+    logic              run;
+    logic [GROUPS-1:0] groups;
+    mode_e             mode;
+    logic [3:0]        offset_shift;
+    logic [3:0]        gain_shift;
+  } og_run_t;
+
+  // New offsets and gains, stable from edge E + CAL_WRITE - 8 to the next run
+  typedef struct packed {
+    logic [LANES-1:0]  valid;
+    offset_t [LANES-1:0] offset;
+    gain_t [LANES-1:0]   gain;
+  } og_result_t;
+
+  // Sequencer to tic_trim. acquire and track are high in the cycle before edge E + CAL_EVENT, learn in
+  // the cycle after edge E + CAL_DECIDE.
+  typedef struct packed {
+    logic                     acquire;      // acquisition event of the groups below
+    logic                     track;        // tracking event check of the groups below
+    logic [GROUPS-1:0]        groups;
+    trim_code_t [LANES-1:0]   code;         // acquisition: new codes, logical order
+    event_base_t [LANES-1:0]  base;         // acquisition: d + s, the reference's d
+    gen_t                     gen;          // generation of the window
+    logic                     enable;
+    lane_idx_t                est_ref;
+    logic [15:0]              threshold;
+    logic                     learn;        // tracker update of the groups in learn_groups
+    logic [GROUPS-1:0]        learn_groups;
+    logic [7:0]               learn_period;
+    logic [3:0]               learn_shift;
+  } auto_event_t;
+
+  // tic_trim back to the sequencer
+  typedef struct packed {
+    logic              accepted;        // pulse, the request of this cycle was accepted
+    logic              dropped;         // pulse, the request of this cycle was refused
+    logic              landed;          // pulse, an automatic event landed on this slot
+    logic              landed_acquire;
+    logic [GROUPS-1:0] landed_groups;
+    logic              rail;            // pulse, a code at its rail stopped a step
+  } auto_status_t;
+
+  // Sequencer status of the running mode
+  typedef struct packed {
+    cal_state_e [GROUPS-1:0]   state;
+    logic [GROUPS-1:0][3:0]    passes;
+    count_t                    clamps;     // solver clamps, saturating
+    estimate_t [LANES-1:0]     acq_est;
+    logic                      est_range;  // pulse
+    logic                      rail;       // pulse, an acquisition pass clamped a code
+    logic                      acq_done;   // pulse
+  } cal_status_t;
+
+  // Shared divider: quotient = floor(num / den), saturated when it does not fit
+  localparam int unsigned DIV_NUM_W = 58;
+  localparam int unsigned DIV_DEN_W = 32;
+  localparam int unsigned DIV_QUO_W = 26;
+  localparam int unsigned DIV_TAG_W = 8;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [DIV_NUM_W-1:0] num;
+    logic [DIV_DEN_W-1:0] den;
+    logic [DIV_TAG_W-1:0] tag;
+  } div_req_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [DIV_QUO_W-1:0] quotient;
+    logic                 saturated;
+    logic [DIV_TAG_W-1:0] tag;
+  } div_resp_t;
+
+  // Acquisition pass, start high in the cycle after edge E + CAL_DECIDE with the read-point values
+  typedef struct packed {
+    logic                    start;
+    logic [GROUPS-1:0]       groups;
+    mode_e                   mode;
+    logic                    recursive;
+    logic [4:0]              block_log2;
+    logic [31:0]             sigma2;
+    lane_idx_t               est_ref;
+    skew_t [LANES-1:0]       skew;
+    trim_code_t [LANES-1:0]  code;
+    trim_step_t [LANES-1:0]  step;
+  } solve_req_t;
+
+  // Pass result, done high for one cycle no later than the cycle after edge E + CAL_EVENT - 8
+  typedef struct packed {
+    logic                    done;
+    logic [GROUPS-1:0]       valid;    // B was not zero
+    estimate_t [LANES-1:0]   estimate;
+    trim_code_t [LANES-1:0]  code;     // new codes
+    event_base_t [LANES-1:0] base;     // d + s, the reference's d
+    logic [GROUPS-1:0]       range;    // a code or a held d' was clamped
+    logic [GROUPS-1:0]       rail;     // a code was clamped
+    logic [LANE_W:0]         clamps;   // negative v set to zero in this pass
+  } solve_result_t;
+
+  // Tracker update, start high in the cycle after edge E + CAL_DECIDE with the read-point values
+  typedef struct packed {
+    logic                                   start;
+    logic [GROUPS-1:0]                      groups;
+    mode_e                                  mode;
+    track_coef_t [WEIGHTS-1:0]              weight;
+    track_coef_t [FILTER_TAPS-1:0]          filter;
+    logic [GROUPS-1:0][4:0]                 shift;  // s of each group
+    skew_t [LANES-1:0]                      skew;
+    logic [LANES-1:0][TRACK_FRAC-1:0]       frac;
+  } track_req_t;
+
+  // Tracker result, done high for one cycle no later than the cycle after edge E + CAL_WRITE + 2M - 8
+  typedef struct packed {
+    logic                                   done;
+    logic [GROUPS-1:0]                      valid;  // an update was made (SP and SC_1 not zero)
+    skew_t [LANES-1:0]                      skew;
+    logic [LANES-1:0][TRACK_FRAC-1:0]       frac;
+  } track_result_t;
+
+  // CAPTURE BUFFER
+  localparam int unsigned CAPTURE_FRAMES = 256;
+  localparam int unsigned CAPTURE_FRAME_W = 8;
+  localparam int unsigned CAPTURE_WORD_W = 5;
+  localparam int unsigned CAPTURE_TUSER_WORD = 16;
+
+  typedef struct packed {
+    logic arm;      // pulse, a write of CAPTURE_CTRL that was not refused
+    logic at_sync;
+    logic source;   // 0 corrected output, 1 lane-mapped input
+  } capture_cmd_t;
+
+  typedef struct packed {
+    logic running;
+    logic done;
+    logic done_pulse;
+  } capture_status_t;
+
+  // Read request in the first access cycle, data in the second
+  typedef struct packed {
+    logic                       read;
+    logic [CAPTURE_FRAME_W-1:0] frame;
+    logic [CAPTURE_WORD_W-1:0]  word;
+  } capture_read_t;
 
   // HELPERS
   // e = d^2 / 2 rounded half up to 2^-26
