@@ -2,11 +2,17 @@
 module tic_offgain
   import tic_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  ingest_frame_t             frame_i,
-    input  coef_set_t     [BANKS-1:0] bank_i,
-    output corr_frame_t               frame_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  ingest_frame_t              frame_i,
+    input  coef_set_t      [BANKS-1:0] bank_i,
+    output corr_frame_t                frame_o,
+    input  tap_terms_t                 terms_i,
+    input  qual_decision_t             decision_i,
+    input  og_run_t                    run_i,
+    input  coef_set_t                  work_i,
+    output og_state_t                  state_o,
+    output og_result_t                 result_o
 );
 
   // Lanes of frames n-1 and n+1 that a derivative tap of some mode reaches
@@ -76,6 +82,9 @@ module tic_offgain
        prev_meta_q.ctrl.mode != window_meta_q.ctrl.mode ||
        frame_i.meta.ctrl.mode != window_meta_q.ctrl.mode || window_meta_q.ctrl.unsettled);
 
+  logic unused_prev_sync;
+  assign unused_prev_sync = prev_meta_q.sync;
+
   // SIDE BAND
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,6 +142,24 @@ module tic_offgain
       assign next_corr[lane] = '0;
     end
   end
+
+  // ESTIMATORS AND LOOPS
+  tic_og_est u_est (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .terms_i   (terms_i),
+      .decision_i(decision_i),
+      .state_o   (state_o)
+  );
+
+  tic_og_loop u_loop (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .run_i   (run_i),
+      .work_i  (work_i),
+      .state_i (state_o),
+      .result_o(result_o)
+  );
 
   // OUTPUT
   assign frame_o.meta = side_q[OFFGAIN_LAT-2].meta;
