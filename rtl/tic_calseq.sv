@@ -1,0 +1,582 @@
+// Window-end schedule of the calibration plane: calibration states, loop write-backs and event requests.
+module tic_calseq
+  import tic_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    // The shared link structs carry fields for other units.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  window_t        window_i,
+    input  qual_decision_t decision_i,
+    input  msd_state_t     msd_i,
+    input  og_state_t      og_i,
+    input  og_result_t     og_result_i,
+    input  ctx_status_t    ctx_status_i,
+    input  ctx_link_t      ctx_link_i,
+    input  epoch_t         epoch_i,
+    input  gen_t           gen_i,
+    input  logic           freeze_i,
+    input  trim_status_t   trim_status_i,
+    input  auto_status_t   auto_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output msd_ctrl_t      msd_ctrl_o,
+    output og_run_t        og_run_o,
+    output loop_write_t    loop_write_o,
+    output logic           loop_commit_o,
+    output auto_event_t    auto_event_o,
+    output cal_status_t    status_o
+);
+
+  localparam int unsigned PHASE_W = 9;
+  localparam int unsigned WRITES = 3 * LANES;
+  localparam int unsigned TRACK_COUNT_W = 16;
+  localparam int unsigned PASS_W = 4;
+  localparam int unsigned SETTLED_W = 8;
+  localparam int unsigned LAND_DELAY = LATENCY - 1;  // landing slot until it reaches the tap
+
+  // Cycle numbers after edge E: cycle X is the one that ends with edge E + X + 1.
+  localparam logic [PHASE_W-1:0] PHASE_DONE = PHASE_W'(CAL_SUMS);
+  localparam logic [PHASE_W-1:0] PHASE_DECIDE = PHASE_W'(CAL_DECIDE - 1);
+  localparam logic [PHASE_W-1:0] PHASE_READ = PHASE_W'(CAL_DECIDE);
+  localparam logic [PHASE_W-1:0] PHASE_WRITE = PHASE_W'(CAL_WRITE - 2);  // the port stores 2 edges on
+  localparam logic [PHASE_W-1:0] PHASE_EVENT = PHASE_W'(CAL_EVENT - 1);
+
+  typedef enum logic [1:0] {
+    PASS_COLLECT = 2'd0,  // block filling, solved on a window that completes it
+    PASS_WAIT    = 2'd1   // event accepted, waiting for its landing
+  } pass_state_e;
+
+  typedef logic [TRACK_COUNT_W-1:0] track_count_t;
+
+  // SCHEDULE
+  logic busy_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic at_read;
+  logic live;
+  logic event_cycle;
+  logic at_event;
+  logic writing;
+  logic [PHASE_W-1:0] write_index;
+
+  // Window under work
+  logic [GROUPS-1:0] pass_q;
+  logic [GROUPS-1:0] loops_q;  // offset and gain loops ran
+  logic [GROUPS-1:0] solve_q;  // a pass was solved
+  logic [GROUPS-1:0] track_q;  // the tracker ran
+  logic live_q;  // generation matched at the read point
+  epoch_t epoch_q;
+  mode_e mode_q;
+  // The window's configuration also holds the thresholds of tic_qual and tic_msd.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cal_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Contexts
+  cal_state_e [MODES-1:0][GROUPS-1:0] state_q;
+  pass_state_e [MODES-1:0][GROUPS-1:0] pass_state_q;
+  logic [MODES-1:0][GROUPS-1:0][PASS_W-1:0] passes_q;
+  logic [MODES-1:0][GROUPS-1:0][SETTLED_W-1:0] settled_q;
+  track_count_t [MODES-1:0][GROUPS-1:0] track_count_q;
+  logic [MODES-1:0][LANES-1:0][TRACK_FRAC-1:0] frac_q;
+
+  // Landing to clear
+  logic [LAND_DELAY-1:0] land_delay_q;
+  logic [GROUPS-1:0] land_groups_q;
+  logic [GROUPS-1:0] clear_d;
+  logic [GROUPS-1:0] clear_q;
+  logic [GROUPS-1:0] block_d;
+  logic [GROUPS-1:0] block_q;
+
+  // Units
+  solve_req_t solve_req;
+  solve_result_t solve_result;
+  /* verilator lint_off UNUSEDSIGNAL */  // done is not held
+  solve_result_t solve_hold_q;
+  track_req_t track_req;
+  track_result_t track_result;
+  track_result_t track_hold_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  div_req_t track_div_req;
+  div_resp_t track_div_resp;
+
+  // Read-point decisions
+  mode_e mode;
+  logic [GROUPS-1:0] groups_present;
+  logic run_ok;
+  logic [GROUPS-1:0] loops_d;
+  logic [GROUPS-1:0] solve_d;
+  logic [GROUPS-1:0] track_d;
+  logic [GROUPS-1:0][4:0] track_shift;
+
+  // Event
+  logic [GROUPS-1:0] acquire_ready;
+  logic [GROUPS-1:0] acquire_group;
+  logic acquire_req;
+  logic track_req_event;
+
+  count_t clamps_q;
+  estimate_t [LANES-1:0] acq_est_q;
+
+  assign cfg = window_i.cfg;
+  assign mode = ctx_status_i.mode;
+  assign groups_present = (mode == MODE_DUAL) ? '1 : GROUPS'(1);
+
+  // Group of a lane in a mode
+  function automatic logic lane_group(input mode_e lane_mode, input int unsigned lane);
+    return lane_mode == MODE_DUAL && lane >= HALF_LANES;
+  endfunction
+
+  // s = min(init + floor(log2(n + 1)), floor)
+  function automatic logic [4:0] track_gain_shift(input track_count_t count, input logic [4:0] init,
+                                                  input logic [4:0] floor_shift);
+    logic [TRACK_COUNT_W:0] next;
+    logic [5:0] shift;
+    next  = {1'b0, count} + 1'b1;
+    shift = {1'b0, init};
+    for (int b = 1; b <= TRACK_COUNT_W; b++) begin
+      if (next >= (TRACK_COUNT_W + 1)'(1 << b)) begin
+        shift = {1'b0, init} + 6'(b);
+      end
+    end
+    return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
+  endfunction
+
+  // SCHEDULE COUNTER
+  // The count starts at the window's done pulse and runs through the event cycle. A new window
+  // ends at least 256 slots later, after the event cycle of this one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      phase_q <= '0;
+    end else if (window_i.done) begin
+      busy_q  <= 1'b1;
+      phase_q <= PHASE_DONE + 1'b1;
+    end else if (busy_q) begin
+      busy_q  <= phase_q != PHASE_EVENT;
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // The generation is checked at the read point. Later, write-backs are dropped by the epoch rule of
+  // the port, and an event of an old generation is refused by tic_trim.
+  assign live = live_q;
+  assign at_read = busy_q && phase_q == PHASE_READ;
+  assign event_cycle = busy_q && phase_q == PHASE_EVENT;
+  assign at_event = event_cycle && live;
+  assign write_index = phase_q - PHASE_WRITE;
+  assign writing = busy_q && live && phase_q >= PHASE_WRITE &&
+                   phase_q < PHASE_WRITE + PHASE_W'(WRITES);
+
+  // READ POINT
+  assign run_ok = cfg.enable && !freeze_i && window_i.gen == gen_i && window_i.mode == mode;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      loops_d[g] = run_ok && groups_present[g] && pass_q[g] && msd_i.valid[g];
+      solve_d[g] = loops_d[g] && state_q[mode][g] == CAL_ACQUIRE &&
+                   pass_state_q[mode][g] == PASS_COLLECT &&
+                   msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
+      track_d[g] = loops_d[g] && state_q[mode][g] == CAL_TRACK &&
+                   msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
+                                                          5'd17 : cfg.beta_k + 5'd2));
+      track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q  <= '0;
+      loops_q <= '0;
+      solve_q <= '0;
+      track_q <= '0;
+      live_q  <= 1'b0;
+      epoch_q <= '0;
+      mode_q  <= MODE_SINGLE;
+    end else begin
+      if (decision_i.decide && busy_q) begin
+        pass_q <= decision_i.pass;
+      end
+      if (window_i.done) begin
+        live_q <= 1'b0;
+      end else if (at_read) begin
+        loops_q <= loops_d;
+        solve_q <= solve_d;
+        track_q <= track_d;
+        live_q  <= window_i.gen == gen_i && window_i.mode == mode;
+        epoch_q <= epoch_i;
+        mode_q  <= mode;
+      end
+    end
+  end
+
+  // UNIT REQUESTS
+  always_comb begin
+    og_run_o              = '0;
+    og_run_o.run          = at_read && loops_d != '0;
+    og_run_o.groups       = loops_d;
+    og_run_o.mode         = mode;
+    og_run_o.offset_shift = cfg.offset_shift;
+    og_run_o.gain_shift   = cfg.gain_shift;
+
+    solve_req             = '0;
+    solve_req.start       = at_read && solve_d != '0;
+    solve_req.groups      = solve_d;
+    solve_req.mode        = mode;
+    solve_req.recursive   = cfg.recursive;
+    solve_req.block_log2  = cfg.block_log2;
+    solve_req.sigma2      = cfg.sigma2;
+    solve_req.est_ref     = cfg.est_ref;
+    solve_req.code        = trim_status_i.code;
+    solve_req.step        = trim_status_i.step;
+
+    track_req             = '0;
+    track_req.start       = at_read && track_d != '0;
+    track_req.groups      = track_d;
+    track_req.mode        = mode;
+    track_req.weight      = cfg.weight[mode];
+    track_req.filter      = cfg.filter[mode];
+    track_req.shift       = track_shift;
+    track_req.frac        = frac_q[mode];
+
+    for (int l = 0; l < LANES; l++) begin
+      solve_req.skew[l] = ctx_status_i.work_set[l].skew;
+      track_req.skew[l] = ctx_status_i.work_set[l].skew;
+    end
+  end
+
+  tic_solve u_solve (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (solve_req),
+      .msd_i      (msd_i),
+      .result_o   (solve_result),
+      .track_div_i(track_div_req),
+      .track_div_o(track_div_resp)
+  );
+
+  tic_track u_track (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (track_req),
+      .msd_i   (msd_i),
+      .og_i    (og_i),
+      .result_o(track_result),
+      .div_o   (track_div_req),
+      .div_i   (track_div_resp)
+  );
+
+  // The results are held from their done pulse until the schedule uses them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solve_hold_q <= '0;
+      track_hold_q <= '0;
+    end else begin
+      if (at_read) begin
+        solve_hold_q.valid <= '0;
+        track_hold_q.valid <= '0;
+      end
+      if (solve_result.done) begin
+        solve_hold_q <= solve_result;
+      end
+      if (track_result.done) begin
+        track_hold_q <= track_result;
+      end
+    end
+  end
+
+  // WRITE-BACKS
+  // Offsets of every lane, then gains, then skews, one per cycle, each stored at the next edge.
+  lane_idx_t write_lane;
+  logic [1:0] write_kind;
+  logic write_group;
+  logic write_valid;
+
+  assign write_kind  = (write_index < PHASE_W'(LANES)) ? 2'd0 :
+                       (write_index < PHASE_W'(2 * LANES)) ? 2'd1 : 2'd2;
+  assign write_lane = lane_idx_t'(write_index);
+  assign write_group = lane_group(mode_q, int'(write_lane));
+
+  always_comb begin
+    unique case (write_kind)
+      2'd0, 2'd1: write_valid = og_result_i.valid[write_lane] && loops_q[write_group];
+      default:    write_valid = track_q[write_group] && track_hold_q.valid[write_group];
+    endcase
+  end
+
+  always_comb begin
+    loop_write_o       = '0;
+    loop_write_o.valid = writing && write_valid;
+    loop_write_o.lane  = write_lane;
+    loop_write_o.epoch = epoch_q;
+    unique case (write_kind)
+      2'd0: begin
+        loop_write_o.field = FIELD_OFFSET;
+        loop_write_o.data  = 16'($signed(og_result_i.offset[write_lane]));
+      end
+      2'd1: begin
+        loop_write_o.field = FIELD_GAIN;
+        loop_write_o.data  = og_result_i.gain[write_lane];
+      end
+      default: begin
+        loop_write_o.field = FIELD_SKEW;
+        loop_write_o.data  = track_hold_q.skew[write_lane];
+      end
+    endcase
+  end
+
+  // EVENT REQUESTS
+  // One automatic event per window: an acquisition pass of group 0 before group 1, else the
+  // tracking check of every group whose tracker ran.
+  always_comb begin
+    acquire_ready = solve_q & solve_hold_q.valid;
+    acquire_group = '0;
+    if (acquire_ready[0]) begin
+      acquire_group[0] = 1'b1;
+    end else if (acquire_ready[GROUPS-1]) begin
+      acquire_group[GROUPS-1] = 1'b1;
+    end
+  end
+
+  assign acquire_req = at_event && acquire_group != '0;
+  assign track_req_event = at_event && !acquire_req && track_q != '0;
+
+  always_comb begin
+    auto_event_o              = '0;
+    auto_event_o.acquire      = acquire_req;
+    auto_event_o.track        = track_req_event;
+    auto_event_o.groups       = acquire_req ? acquire_group : track_q;
+    auto_event_o.code         = solve_hold_q.code;
+    auto_event_o.base         = solve_hold_q.base;
+    auto_event_o.gen          = window_i.gen;
+    auto_event_o.enable       = cfg.enable;
+    auto_event_o.est_ref      = cfg.est_ref;
+    auto_event_o.threshold    = cfg.trim_threshold;
+    auto_event_o.learn        = at_read && track_d != '0;
+    auto_event_o.learn_groups = track_d;
+    auto_event_o.learn_period = cfg.learn_period;
+    auto_event_o.learn_shift  = cfg.learn_shift;
+  end
+
+  assign loop_commit_o = at_event && (loops_q != '0 || (track_q & track_hold_q.valid) != '0);
+
+  // LANDING TO CLEAR
+  // C restarts with the first window whose first slot is not before the landing slot. tic_msd
+  // applies a clear seen in the cycle before edge S + 16.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_delay_q  <= '0;
+      land_groups_q <= '0;
+    end else begin
+      land_delay_q <= {land_delay_q[LAND_DELAY-2:0], auto_status_i.landed};
+      if (auto_status_i.landed) begin
+        land_groups_q <= auto_status_i.landed_groups;
+      end
+    end
+  end
+
+  // CALIBRATION STATES
+  logic [GROUPS-1:0] acq_done;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      acq_done[g] = auto_status_i.landed && auto_status_i.landed_acquire &&
+                    auto_status_i.landed_groups[g] && state_q[mode][g] == CAL_ACQUIRE &&
+                    pass_state_q[mode][g] == PASS_WAIT &&
+                    passes_q[mode][g] + 1'b1 >= cfg.acq_passes;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= {(MODES * GROUPS) {CAL_SETTLE}};
+      pass_state_q  <= {(MODES * GROUPS) {PASS_COLLECT}};
+      passes_q      <= '0;
+      settled_q     <= '0;
+      track_count_q <= '0;
+      frac_q        <= '0;
+      clear_q       <= '0;
+    end else begin
+      clear_q <= clear_d;
+
+      // Read point
+      if (at_read) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (loops_d[g] && state_q[mode][g] == CAL_SETTLE) begin
+            if (settled_q[mode][g] + 1'b1 >= cfg.acq_settled) begin
+              state_q[mode][g]      <= CAL_ACQUIRE;
+              pass_state_q[mode][g] <= PASS_COLLECT;
+              passes_q[mode][g]     <= '0;
+            end
+            if (settled_q[mode][g] != '1) begin
+              settled_q[mode][g] <= settled_q[mode][g] + 1'b1;
+            end
+          end
+          if (track_d[g] && track_count_q[mode][g] != '1) begin
+            track_count_q[mode][g] <= track_count_q[mode][g] + 1'b1;
+          end
+        end
+      end
+
+      // Acquisition event accepted, or the pass repeats
+      if (at_event) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (solve_q[g]) begin
+            if (acquire_group[g] && auto_status_i.accepted) begin
+              pass_state_q[mode_q][g] <= PASS_WAIT;
+            end
+          end
+        end
+      end
+
+      // Tracker fractions go with the skew write-backs
+      if (writing && write_kind == 2'd2 && track_q[write_group] &&
+          track_hold_q.valid[write_group]) begin
+        frac_q[mode_q][write_lane] <= track_hold_q.frac[write_lane];
+      end
+
+      // Landing of a pass
+      if (auto_status_i.landed && auto_status_i.landed_acquire) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (auto_status_i.landed_groups[g] && state_q[mode][g] == CAL_ACQUIRE &&
+              pass_state_q[mode][g] == PASS_WAIT) begin
+            pass_state_q[mode][g] <= PASS_COLLECT;
+            passes_q[mode][g]     <= passes_q[mode][g] + 1'b1;
+            if (acq_done[g]) begin
+              state_q[mode][g]       <= CAL_TRACK;
+              track_count_q[mode][g] <= '0;
+            end
+          end
+        end
+      end
+
+      // A switch makes a pass that waits for its landing repeat, in the mode it leaves.
+      if (ctx_link_i.switch_take) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (pass_state_q[mode][g] == PASS_WAIT) begin
+            pass_state_q[mode][g] <= PASS_COLLECT;
+          end
+        end
+      end
+
+      // A calibration reset starts the running mode over.
+      if (ctx_link_i.cal_take) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          state_q[mode][g]       <= CAL_SETTLE;
+          pass_state_q[mode][g]  <= PASS_COLLECT;
+          passes_q[mode][g]      <= '0;
+          settled_q[mode][g]     <= '0;
+          track_count_q[mode][g] <= '0;
+        end
+        frac_q[mode] <= '0;
+      end
+    end
+  end
+
+  // C of a group is cleared at the next window start when a pass starts, when a pass is repeated
+  // and when tracking starts. The bank mode only changes together with a clear, so a block sum
+  // never meets the recursion.
+  always_comb begin
+    clear_d = '0;
+    block_d = block_q;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (at_read && loops_d[g] && state_q[mode][g] == CAL_SETTLE &&
+          settled_q[mode][g] + 1'b1 >= cfg.acq_settled) begin
+        clear_d[g] = 1'b1;
+        block_d[g] = !cfg.recursive;
+      end
+      if (event_cycle && solve_q[g] &&
+          !(acquire_req && acquire_group[g] && auto_status_i.accepted)) begin
+        clear_d[g] = 1'b1;
+        block_d[g] = !cfg.recursive;
+      end
+      if (land_delay_q[LAND_DELAY-1] && land_groups_q[g]) begin
+        clear_d[g] = 1'b1;
+        block_d[g] = state_q[mode][g] == CAL_ACQUIRE && !cfg.recursive;
+      end
+    end
+    // A restart clears C anyway, so the new mode's level applies at once.
+    if (ctx_link_i.switch_take) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        block_d[g] = state_q[ctx_link_i.switch_mode][g] == CAL_ACQUIRE && !cfg.recursive;
+      end
+    end
+    if (ctx_link_i.cal_take) begin
+      block_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+    end else begin
+      block_q <= block_d;
+    end
+  end
+
+  assign msd_ctrl_o.clear = clear_q;
+  assign msd_ctrl_o.block = block_q;
+
+  // STATUS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamps_q  <= '0;
+      acq_est_q <= '0;
+    end else if (at_event) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (solve_q[lane_group(mode_q, l)] && solve_hold_q.valid[lane_group(mode_q, l)]) begin
+          acq_est_q[l] <= solve_hold_q.estimate[l];
+        end
+      end
+      if (solve_q != '0) begin
+        clamps_q <= (clamps_q > count_t'('1) - count_t'(solve_hold_q.clamps)) ? '1 :
+                    clamps_q + count_t'(solve_hold_q.clamps);
+      end
+    end
+  end
+
+  always_comb begin
+    status_o           = '0;
+    status_o.state     = state_q[mode];
+    status_o.passes    = passes_q[mode];
+    status_o.clamps    = clamps_q;
+    status_o.acq_est   = acq_est_q;
+    status_o.est_range = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.range) != '0;
+    status_o.rail      = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.rail) != '0;
+    status_o.acq_done  = acq_done != '0;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `define TIC_CALSEQ_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+  logic solve_seen_q;
+  logic track_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solve_seen_q <= 1'b0;
+      track_seen_q <= 1'b0;
+    end else begin
+      if (solve_req.start) solve_seen_q <= 1'b1;
+      else if (solve_result.done) solve_seen_q <= 1'b0;
+      if (track_req.start) track_seen_q <= 1'b1;
+      else if (track_result.done) track_seen_q <= 1'b0;
+    end
+  end
+
+  // A window never ends while the previous one is still being worked on.
+  `TIC_CALSEQ_ASSERT(a_done_after_schedule, window_i.done |-> !busy_q || phase_q > PHASE_EVENT)
+  // The solver and the tracker finish before their results are used.
+  `TIC_CALSEQ_ASSERT(a_solve_in_time, (busy_q && phase_q == PHASE_EVENT) |-> !solve_seen_q)
+  `TIC_CALSEQ_ASSERT(a_track_in_time,
+                     (busy_q && phase_q == PHASE_WRITE + PHASE_W'(2 * LANES)) |-> !track_seen_q)
+  `TIC_CALSEQ_ASSERT(a_decision_in_window, decision_i.decide |-> busy_q && phase_q == PHASE_DECIDE)
+  `TIC_CALSEQ_ASSERT(a_one_event, !(auto_event_o.acquire && auto_event_o.track))
+  `TIC_CALSEQ_ASSERT(a_write_known, !$isunknown({loop_write_o.valid, loop_commit_o}))
+  `TIC_CALSEQ_ASSERT(a_event_known, !$isunknown({auto_event_o.acquire, auto_event_o.track}))
+
+  `undef TIC_CALSEQ_ASSERT
+`endif
+
+endmodule
