@@ -6,15 +6,19 @@ module tic_ctx
     input  logic                    rst_ni,
     input  logic                    slot_valid_i,
     input  logic                    slot_sync_i,
+    input  logic                    frame_sync_i,   // sync of the slot taken at the next edge
     output frame_ctrl_t             slot_ctrl_o,
     output coef_set_t   [BANKS-1:0] bank_o,
     input  ctx_cmd_t                cmd_i,
     output ctx_status_t             status_o,
     input  trim_link_t              trim_link_i,
+    input  trim_link_t              trim_next_i,    // trim link of the next slot
     output ctx_link_t               ctx_link_o,
+    output ctx_link_t               ctx_next_o,     // link of the next slot
     input  loop_write_t             loop_write_i,
     input  logic                    loop_commit_i,
-    output epoch_t                  epoch_o
+    output epoch_t                  epoch_o,
+    output gen_t                    gen_o
 );
 
   localparam logic [2:0] FREE_ALL = 3'(BANKS - 1);
@@ -22,18 +26,25 @@ module tic_ctx
 
   // Pending apply
   logic                    apply_pending_q;
+  logic                    apply_pending_d;
   logic                    apply_sync_q;
+  logic                    apply_sync_d;
   logic                    apply_offset_q;
   logic                    apply_gain_q;
   logic                    apply_skew_q;
 
   // Pending mode switch
   logic                    switch_pending_q;
+  logic                    switch_pending_d;
   logic                    switch_sync_q;
+  logic                    switch_sync_d;
   mode_e                   switch_mode_q;
+  mode_e                   switch_mode_d;
 
   logic                    cal_pending_q;
+  logic                    cal_pending_d;
   logic                    loop_pending_q;
+  logic                    loop_pending_d;
 
   mode_e                   mode_q;
   mode_e                   mode_next;
@@ -42,20 +53,25 @@ module tic_ctx
   coef_set_t               stage_q;
   coef_set_t               stage_d;
   coef_set_t   [BANKS-1:0] bank_q;
+  logic                    bank_we_q;  // bank write one cycle after the commit
+  bank_t                   bank_sel_q;
   frame_ctrl_t             slot_ctrl_q;
   frame_ctrl_t             slot_ctrl_d;
   epoch_t                  epoch_q;
   logic                    busy_seen_q;  // event_busy of the previous slot
+  gen_t                    gen_q;
+  gen_t                    gen_d;
+  logic                    ref_change_q;
 
   // Ring
   bank_t                   cur;
   bank_t                   free_bank;
   logic        [      2:0] free_count;
   logic                    sync_gap_ok;
+  logic        [      2:0] free_next;
+  logic                    sync_gap_ok_next;
 
-  // Slot decision
-  logic                    sync_armed;
-  logic                    defer_armed;
+  // Decisions of this slot, registered in the cycle before
   logic                    sync_take;
   logic                    sync_held;
   logic                    defer_take;
@@ -66,6 +82,17 @@ module tic_ctx
   logic                    commit;
   logic                    set_change;
   logic                    fold;
+
+  // Decisions of the next slot
+  logic                    sync_armed_next;
+  logic                    defer_armed_next;
+  logic                    sync_take_next;
+  logic                    sync_held_next;
+  logic                    defer_take_next;
+  logic                    switch_take_next;
+  logic                    apply_take_next;
+  logic                    land_take_next;
+  logic                    cal_take_next;
 
   // Requests
   logic                    apply_refused;
@@ -86,37 +113,17 @@ module tic_ctx
 
   // COMMIT RING
   tic_ctx_ring u_ring (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .commit_i     (commit),
-      .sync_commit_i(sync_take),
-      .cur_o        (cur),
-      .bank_o       (free_bank),
-      .free_o       (free_count),
-      .sync_gap_ok_o(sync_gap_ok)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_i          (commit),
+      .sync_commit_i     (sync_take),
+      .cur_o             (cur),
+      .bank_o            (free_bank),
+      .free_o            (free_count),
+      .sync_gap_ok_o     (sync_gap_ok),
+      .free_next_o       (free_next),
+      .sync_gap_ok_next_o(sync_gap_ok_next)
   );
-
-  // SLOT DECISION
-  assign sync_armed = (apply_pending_q && apply_sync_q) || (switch_pending_q && switch_sync_q);
-  assign defer_armed = (apply_pending_q && !apply_sync_q) ||
-                       (switch_pending_q && !switch_sync_q) || loop_pending_q;
-
-  assign sync_take = slot_sync_i && sync_armed && sync_gap_ok;
-  assign sync_held = slot_sync_i && sync_armed && !sync_gap_ok;
-  assign defer_take = defer_armed && free_count == FREE_ALL && !trim_link_i.event_busy &&
-                      !trim_link_i.land_now && !sync_take && !cal_pending_q;
-
-  assign switch_take = switch_pending_q && (switch_sync_q ? sync_take : defer_take);
-  assign apply_take = apply_pending_q && (apply_sync_q ? sync_take : defer_take);
-  assign land_take = trim_link_i.land_now && !switch_take && !cal_pending_q;
-  assign cal_take = cal_pending_q && free_count >= FREE_EVENT && !sync_take;
-  assign commit = sync_take || defer_take || land_take;
-
-  assign mode_next = switch_take ? switch_mode_q : mode_q;
-  assign set_change = switch_take || apply_take || land_take || cal_take;
-
-  // A switch folds the held pairs of an event whose strobe has gone out into the outgoing mode.
-  assign fold = switch_take && !cal_pending_q;
 
   // REQUESTS
   // Refusals are judged against the state before this slot's decision.
@@ -126,6 +133,32 @@ module tic_ctx
   assign switch_refused = cmd_i.switch_req &&
                           (switch_pending_q || !cmd_i.map_ok[cmd_i.switch_mode]);
   assign switch_accept = cmd_i.switch_req && !switch_refused;
+
+  // PENDING REQUESTS AFTER THIS SLOT
+  always_comb begin
+    apply_pending_d = apply_pending_q;
+    apply_sync_d    = apply_sync_q;
+    if (apply_accept) begin
+      apply_pending_d = 1'b1;
+      apply_sync_d    = cmd_i.apply_at_sync;
+    end else if (apply_take) begin
+      apply_pending_d = 1'b0;
+    end
+
+    switch_pending_d = switch_pending_q;
+    switch_sync_d    = switch_sync_q;
+    switch_mode_d    = switch_mode_q;
+    if (switch_accept) begin
+      switch_pending_d = 1'b1;
+      switch_sync_d    = cmd_i.switch_at_sync;
+      switch_mode_d    = cmd_i.switch_mode;
+    end else if (switch_take) begin
+      switch_pending_d = 1'b0;
+    end
+
+    cal_pending_d  = cmd_i.cal_reset_req || (cal_pending_q && !cal_take);
+    loop_pending_d = loop_commit_i || (loop_pending_q && !defer_take);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,28 +173,64 @@ module tic_ctx
       cal_pending_q    <= 1'b0;
       loop_pending_q   <= 1'b0;
     end else begin
+      apply_pending_q  <= apply_pending_d;
+      apply_sync_q     <= apply_sync_d;
+      switch_pending_q <= switch_pending_d;
+      switch_sync_q    <= switch_sync_d;
+      switch_mode_q    <= switch_mode_d;
+      cal_pending_q    <= cal_pending_d;
+      loop_pending_q   <= loop_pending_d;
       if (apply_accept) begin
-        apply_pending_q <= 1'b1;
-        apply_sync_q    <= cmd_i.apply_at_sync;
-        apply_offset_q  <= cmd_i.apply_offset;
-        apply_gain_q    <= cmd_i.apply_gain;
-        apply_skew_q    <= cmd_i.apply_skew;
-      end else if (apply_take) begin
-        apply_pending_q <= 1'b0;
+        apply_offset_q <= cmd_i.apply_offset;
+        apply_gain_q   <= cmd_i.apply_gain;
+        apply_skew_q   <= cmd_i.apply_skew;
       end
-
-      if (switch_accept) begin
-        switch_pending_q <= 1'b1;
-        switch_sync_q    <= cmd_i.switch_at_sync;
-        switch_mode_q    <= cmd_i.switch_mode;
-      end else if (switch_take) begin
-        switch_pending_q <= 1'b0;
-      end
-
-      cal_pending_q  <= cmd_i.cal_reset_req || (cal_pending_q && !cal_take);
-      loop_pending_q <= loop_commit_i || (loop_pending_q && !defer_take);
     end
   end
+
+  // NEXT SLOT DECISION
+  // Slot n + 1 is decided in the cycle before edge n + 1, from the state after slot n and the sync
+  // input that edge samples, so the trim port and the decoded enables of slot n + 1 start at flops.
+  assign sync_armed_next = (apply_pending_d && apply_sync_d) || (switch_pending_d && switch_sync_d);
+  assign defer_armed_next = (apply_pending_d && !apply_sync_d) ||
+                            (switch_pending_d && !switch_sync_d) || loop_pending_d;
+
+  assign sync_take_next = frame_sync_i && sync_armed_next && sync_gap_ok_next;
+  assign sync_held_next = frame_sync_i && sync_armed_next && !sync_gap_ok_next;
+  assign defer_take_next = defer_armed_next && free_next == FREE_ALL && !trim_next_i.event_busy &&
+                           !trim_next_i.land_now && !sync_take_next && !cal_pending_d;
+
+  assign switch_take_next = switch_pending_d && (switch_sync_d ? sync_take_next : defer_take_next);
+  assign apply_take_next = apply_pending_d && (apply_sync_d ? sync_take_next : defer_take_next);
+  assign land_take_next = trim_next_i.land_now && !switch_take_next && !cal_pending_d;
+  assign cal_take_next = cal_pending_d && free_next >= FREE_EVENT && !sync_take_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_take   <= 1'b0;
+      sync_held   <= 1'b0;
+      defer_take  <= 1'b0;
+      switch_take <= 1'b0;
+      apply_take  <= 1'b0;
+      land_take   <= 1'b0;
+      cal_take    <= 1'b0;
+    end else begin
+      sync_take   <= sync_take_next;
+      sync_held   <= sync_held_next;
+      defer_take  <= defer_take_next;
+      switch_take <= switch_take_next;
+      apply_take  <= apply_take_next;
+      land_take   <= land_take_next;
+      cal_take    <= cal_take_next;
+    end
+  end
+
+  assign commit = sync_take || defer_take || land_take;
+  assign mode_next = switch_take ? switch_mode_q : mode_q;
+  assign set_change = switch_take || apply_take || land_take || cal_take;
+
+  // A switch folds the held pairs of an event whose strobe has gone out into the outgoing mode.
+  assign fold = switch_take && !cal_pending_q;
 
   // STAGING SET
   // A staging write completing at edge k takes effect at edge k, so an apply on slot k must see it.
@@ -284,18 +353,51 @@ module tic_ctx
   end
 
   // COMMIT BANKS
+  // The committed snapshot of slot n is the running working set after edge n + 1, so the bank is
+  // written at edge n + 2 from flops. The first stage that reads it samples slot n's tag at edge
+  // n + 4, and a replaced bank is held far longer than the extra cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_we_q  <= 1'b0;
+      bank_sel_q <= '0;
+    end else begin
+      bank_we_q  <= commit;
+      bank_sel_q <= free_bank;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_q <= '0;
-    end else if (commit) begin
-      bank_q[free_bank] <= work_d[mode_next];
+    end else if (bank_we_q) begin
+      bank_q[bank_sel_q] <= work_q[mode_q];
     end
   end
 
   assign bank_o = bank_q;
 
+  // GENERATION
+  // A switch, a calibration reset, a skew load and a reference change start a new generation, so
+  // calibration results computed from earlier slots are dropped.
+  assign gen_d = (switch_take || cal_take || (apply_take && apply_skew_q) || ref_change_q) ?
+      gen_q + 1'b1 : gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q        <= '0;
+      ref_change_q <= 1'b0;
+    end else begin
+      gen_q        <= gen_d;
+      ref_change_q <= cmd_i.ref_change;
+    end
+  end
+
+  assign gen_o = gen_q;
+
   // SLOT CONTROL
   always_comb begin
+    slot_ctrl_d.restart   = switch_take || cal_take;
+    slot_ctrl_d.gen       = gen_d;
     slot_ctrl_d.unsettled = trim_link_i.unsettled;
     slot_ctrl_d.mode      = mode_next;
     slot_ctrl_d.bank      = commit ? free_bank : cur;
@@ -303,7 +405,7 @@ module tic_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_ctrl_q <= '{unsettled: 1'b0, mode: MODE_SINGLE, bank: '0};
+      slot_ctrl_q <= '{restart: 1'b0, gen: '0, unsettled: 1'b0, mode: MODE_SINGLE, bank: '0};
     end else begin
       slot_ctrl_q <= slot_ctrl_d;
     end
@@ -326,7 +428,7 @@ module tic_ctx
 
   assign epoch_o = epoch_q;
 
-  // STATUS AND LINK
+  // STATUS AND LINKS
   always_comb begin
     status_o.mode           = mode_q;
     status_o.apply_pending  = apply_pending_q;
@@ -354,19 +456,79 @@ module tic_ctx
     end
   end
 
+  always_comb begin
+    ctx_next_o.event_ok      = free_next >= FREE_EVENT;
+    ctx_next_o.switch_take   = switch_take_next;
+    ctx_next_o.switch_mode   = switch_mode_d;
+    ctx_next_o.cal_take      = cal_take_next;
+    ctx_next_o.apply_pending = apply_pending_d;
+    ctx_next_o.cal_pending   = cal_pending_d;
+    ctx_next_o.mode          = mode_next;
+    for (int l = 0; l < LANES; l++) begin
+      ctx_next_o.work_skew[l] = work_d[mode_next][l].skew;
+    end
+  end
+
+  // Of the next slot's trim link only the busy and landing flags take part in the decision.
+  logic unused_trim_next;
+  assign unused_trim_next = ^{
+      trim_next_i.land_mask,
+      trim_next_i.land_skew,
+      trim_next_i.land_esq,
+      trim_next_i.unsettled,
+      trim_next_i.switch_land
+  };
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic      [     15:0] stage_data_past_q;
-  coef_set_t [BANKS-1:0] bank_past_q;
-  bank_t                 cur_past_q;
-  logic                  commit_past_q;
-  logic      [BANKS-1:0] bank_written;
+  // Decisions of this slot as the sequencer defines them, from the state before the slot
+  logic sync_armed_now;
+  logic defer_armed_now;
+  logic sync_take_now;
+  logic defer_take_now;
+  logic switch_take_now;
+  logic apply_take_now;
+  logic land_take_now;
+  logic cal_take_now;
+
+  assign sync_armed_now = (apply_pending_q && apply_sync_q) || (switch_pending_q && switch_sync_q);
+  assign defer_armed_now = (apply_pending_q && !apply_sync_q) ||
+                           (switch_pending_q && !switch_sync_q) || loop_pending_q;
+  assign sync_take_now = slot_sync_i && sync_armed_now && sync_gap_ok;
+  assign defer_take_now = defer_armed_now && free_count == FREE_ALL &&
+                          !trim_link_i.event_busy && !trim_link_i.land_now && !sync_take_now &&
+                          !cal_pending_q;
+  assign switch_take_now = switch_pending_q && (switch_sync_q ? sync_take_now : defer_take_now);
+  assign apply_take_now = apply_pending_q && (apply_sync_q ? sync_take_now : defer_take_now);
+  assign land_take_now = trim_link_i.land_now && !switch_take_now && !cal_pending_q;
+  assign cal_take_now = cal_pending_q && free_count >= FREE_EVENT && !sync_take_now;
+
+  // Commit pipeline and ring history. The tags of the last LATENCY slots are kept, newest first.
+  logic      [       15:0] stage_data_past_q;
+  coef_set_t [  BANKS-1:0] bank_past_q;
+  coef_set_t               snapshot_q;
+  coef_set_t               snapshot_past_q;
+  logic      [        1:0] commit_past_q;
+  bank_t     [        1:0] commit_bank_q;
+  bank_t     [LATENCY-1:0] tag_history_q;
+  logic      [  BANKS-1:0] bank_written;
+  logic                    written_in_use;
 
   always_ff @(posedge clk_i) begin
     stage_data_past_q <= cmd_i.stage_data;
-    bank_past_q   <= bank_q;
-    cur_past_q    <= cur;
-    commit_past_q <= commit && rst_ni;
+    bank_past_q       <= bank_q;
+    snapshot_q        <= work_d[mode_next];
+    snapshot_past_q   <= snapshot_q;
+    commit_past_q     <= {commit_past_q[0], commit && rst_ni};
+    commit_bank_q     <= {commit_bank_q[0], free_bank};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_history_q <= '0;
+    end else begin
+      tag_history_q <= {tag_history_q[LATENCY-2:0], slot_ctrl_d.bank};
+    end
   end
 
   always_comb begin
@@ -375,14 +537,59 @@ module tic_ctx
     end
   end
 
+  // A bank written at edge t holds the commit of slot t - 2. Slots t - 14 to t - 3 have sampled
+  // their coefficients in part before edge t or do so after it, so none of them may carry its tag.
+  always_comb begin
+    written_in_use = 1'b0;
+    for (int i = 2; i < LATENCY - 1; i++) begin
+      if (tag_history_q[i] == commit_bank_q[1]) begin
+        written_in_use = 1'b1;
+      end
+    end
+  end
+
   a_one_bank_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(bank_written) <= 1);
 
   a_write_needs_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_past_q || bank_written == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_past_q[1] || bank_written == '0);
 
-  a_cur_not_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_written[cur_past_q]);
+  a_write_committed_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_past_q[1] || bank_q == bank_past_q || bank_written[commit_bank_q[1]]);
+
+  a_write_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_past_q[1] || bank_q[commit_bank_q[1]] == snapshot_past_q);
+
+  a_write_not_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_past_q[1] || !written_in_use);
+
+  a_tag_is_committed_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_past_q[1] || tag_history_q[1] == commit_bank_q[1]);
+
+  a_decision_sync :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_take == sync_take_now);
+
+  a_decision_defer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_take == defer_take_now);
+
+  a_decision_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_take == switch_take_now);
+
+  a_decision_apply :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_take == apply_take_now);
+
+  a_decision_land :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_take == land_take_now);
+
+  a_decision_cal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cal_take == cal_take_now);
+
+  a_decision_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_held == (slot_sync_i && sync_armed_now && !sync_gap_ok));
 
   a_stage_data_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -419,7 +626,7 @@ module tic_ctx
 `ifndef FORMAL
   a_slot_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {slot_valid_i, slot_sync_i, slot_ctrl_o, epoch_o}
+      {slot_valid_i, slot_sync_i, frame_sync_i, slot_ctrl_o, epoch_o}
   ));
 
   a_command_known :
@@ -430,7 +637,9 @@ module tic_ctx
         cmd_i.switch_req,
         cmd_i.cal_reset_req,
         loop_write_i.valid,
-        loop_commit_i
+        loop_commit_i,
+        trim_next_i.event_busy,
+        trim_next_i.land_now
       }
   ));
 `endif

@@ -4,12 +4,14 @@ module tic_ctx_ring
 (
     input  logic        clk_i,
     input  logic        rst_ni,
-    input  logic        commit_i,       // a commit is taken on this slot
-    input  logic        sync_commit_i,  // the commit comes from a frame sync
-    output bank_t       cur_o,          // tag of this slot when it has no commit
-    output bank_t       bank_o,         // lowest-numbered free bank
-    output logic  [2:0] free_o,         // free(n) of this slot
-    output logic        sync_gap_ok_o   // previous sync commit at least SYNC_GAP slots back
+    input  logic        commit_i,           // a commit is taken on this slot
+    input  logic        sync_commit_i,      // the commit comes from a frame sync
+    output bank_t       cur_o,              // tag of this slot when it has no commit
+    output bank_t       bank_o,             // lowest-numbered free bank
+    output logic  [2:0] free_o,             // free(n) of this slot
+    output logic        sync_gap_ok_o,      // previous sync commit at least SYNC_GAP slots back
+    output logic  [2:0] free_next_o,        // free(n + 1), after this slot's commit
+    output logic        sync_gap_ok_next_o
 );
 
   localparam int unsigned HOLD_W = $clog2(BANK_HOLD);
@@ -83,9 +85,11 @@ module tic_ctx_ring
     end
   end
 
-  assign cur_o         = cur_q;
-  assign free_o        = free_count_q;
-  assign sync_gap_ok_o = sync_age_q == AGE_MAX;
+  assign cur_o              = cur_q;
+  assign free_o             = free_count_q;
+  assign sync_gap_ok_o      = sync_age_q == AGE_MAX;
+  assign free_next_o        = free_count_d;
+  assign sync_gap_ok_next_o = sync_age_d == AGE_MAX;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

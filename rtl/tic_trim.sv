@@ -8,81 +8,119 @@ module tic_trim
     output trim_status_t             status_o,
     input  lane_map_t    [MODES-1:0] lane_map_i,
     input  ctx_link_t                ctx_link_i,
+    input  ctx_link_t                ctx_next_i,     // link of the next slot
     output trim_link_t               trim_link_o,
+    output trim_link_t               trim_next_o,    // link of the next slot
+    input  gen_t                     gen_i,
+    input  auto_event_t              auto_event_i,
+    output auto_status_t             auto_status_o,
     output trim_code_t   [LANES-1:0] trim_code_o,
     output logic                     trim_update_o
 );
 
-  localparam int unsigned MOVE_W = TRIM_W + 1 + STEP_W + 1;  // code delta times signed step
-  localparam int unsigned DIFF_W = MOVE_W + 1;
-  localparam int unsigned PREP_STAGES = TRIM_PREP - 1;
-  localparam logic signed [DIFF_W-1:0] DIFF_MAX = DIFF_W'(SKEW_MAX);
-  localparam logic signed [DIFF_W-1:0] DIFF_MIN = DIFF_W'(SKEW_MIN);
-
-  typedef logic signed [TRIM_W:0] code_delta_t;
-  typedef logic signed [STEP_W:0] step_signed_t;
-  typedef logic signed [MOVE_W-1:0] move_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
+  localparam int unsigned PREP_W = $clog2(TRIM_PREP + 1);
+  localparam logic [PREP_W-1:0] PREP_LOAD = PREP_W'(TRIM_PREP - 1);
 
   // Contexts
-  trim_code_t   [      MODES-1:0][LANES-1:0] code_q;
-  trim_code_t   [      MODES-1:0][LANES-1:0] code_d;
-  trim_step_t   [      MODES-1:0][LANES-1:0] step_q;
-  trim_step_t   [      MODES-1:0][LANES-1:0] step_d;
+  trim_code_t  [   MODES-1:0][LANES-1:0] code_q;
+  trim_code_t  [   MODES-1:0][LANES-1:0] code_d;
+  trim_step_t  [   MODES-1:0][LANES-1:0] step_q;
+  trim_step_t  [   MODES-1:0][LANES-1:0] step_d;
 
   // Hardware reset strobe
-  logic                                      started_q;
-  logic                                      boot_q;
+  logic                                  started_q;
+  logic                                  boot_q;
 
   // Event
-  logic                                      busy_q;
-  logic                                      busy;  // not cancelled by a requested reset
-  logic                                      strobed_q;  // codes out, landing scheduled
-  logic         [PREP_STAGES-1:0]            prep_q;  // held pairs in flight
-  logic         [      LANES-1:0]            mask_q;
-  logic         [   SETTLE_W-1:0]            land_count_q;  // slots until the landing
-  trim_code_t   [      LANES-1:0]            event_code_q;  // logical order
-  trim_code_t   [      LANES-1:0]            event_phys_q;  // physical order
-  move_t        [      LANES-1:0]            move_q;
-  skew_t        [      LANES-1:0]            base_skew_q;
-  skew_t        [      LANES-1:0]            held_skew_q;
-  esq_t         [      LANES-1:0]            held_esq_q;
-  esq_t         [      LANES-1:0]            held_esq;
-  code_delta_t  [      LANES-1:0]            code_delta;
-  step_signed_t [      LANES-1:0]            step_signed;
-  diff_t        [      LANES-1:0]            moved_skew;
-  skew_t        [      LANES-1:0]            clamped_skew;
+  logic                                  busy_q;
+  logic                                  busy_d;
+  logic                                  busy;  // not cancelled by a requested reset
+  logic                                  strobed_q;  // codes out, landing scheduled
+  logic                                  strobed_d;
+  logic        [  PREP_W-1:0]            prep_count_q;  // cycles until the strobe may be decided
+  logic        [  PREP_W-1:0]            prep_count_d;
+  logic        [   LANES-1:0]            mask_q;
+  logic        [   LANES-1:0]            mask_d;
+  logic        [SETTLE_W-1:0]            land_count_q;  // slots until the landing
+  logic        [SETTLE_W-1:0]            land_count_d;
+  logic                                  auto_q;  // automatic event
+  logic                                  acquire_q;
+  logic        [  GROUPS-1:0]            groups_q;
+  lane_idx_t                             event_ref_q;
+  trim_code_t  [   LANES-1:0]            event_code_q;  // logical order
+  trim_code_t  [   LANES-1:0]            event_phys_q;  // physical order
+  logic                                  phys_load_q;
+  skew_t       [   LANES-1:0]            held_skew;
+  esq_t        [   LANES-1:0]            held_esq;
+  logic                                  prep_done;
 
-  // Switch landing
-  logic                                      switch_wait_q;
-  logic         [   SETTLE_W-1:0]            switch_count_q;
-  logic                                      switch_land;
+  // Operands of an accepted event
+  logic        [   LANES-1:0]            accept_mask;
+  trim_code_t  [   LANES-1:0]            accept_code;
+  event_base_t [   LANES-1:0]            accept_base;
+  trim_delta_t [   LANES-1:0]            accept_delta;
+  logic        [   LANES-1:0]            move_mask;
+  trim_delta_t [   LANES-1:0]            move_delta;
+
+  // Automatic request
+  logic                                  auto_request;
+  logic        [   LANES-1:0]            auto_mask;
+  trim_code_t  [   LANES-1:0]            auto_code;
+  event_base_t [   LANES-1:0]            auto_base;
+  trim_delta_t [   LANES-1:0]            auto_delta;
+  logic        [   LANES-1:0]            auto_up;
+  logic                                  auto_rail;
+  logic                                  auto_ok;
+  logic                                  auto_accept;
+  logic                                  auto_dropped;
+  logic                                  auto_landed;
+  logic                                  auto_start_q;  // accepted in the cycle before
+  logic        [   LANES-1:0]            auto_mask_q;
+
+  // Step learning
+  logic        [   LANES-1:0]            learn_we;
+  trim_step_t  [   LANES-1:0]            learn_step;
+
+  // Switch landings, bit k lands k slots after this one
+  logic        [SETTLE_MAX:0]            switch_pipe_q;
+  logic        [SETTLE_MAX:0]            switch_pipe_d;
+  logic                                  switch_land;
 
   // Unsettled run after a switch, reset or calibration reset strobe
-  logic         [   SETTLE_W-1:0]            unsettled_count_q;
-  logic         [   SETTLE_W-1:0]            unsettled_count_d;
-  logic         [   SETTLE_W-1:0]            unsettled_load;
-  logic                                      unsettled;
+  logic        [SETTLE_W-1:0]            unsettled_count_q;
+  logic        [SETTLE_W-1:0]            unsettled_count_d;
+  logic        [SETTLE_W-1:0]            unsettled_load;
+  logic                                  unsettled;
 
   // Physical codes
-  trim_code_t   [      LANES-1:0]            code_out_q;
-  trim_code_t   [      LANES-1:0]            code_out;
-  trim_code_t   [      LANES-1:0]            switch_phys;
-  lane_idx_t    [      MODES-1:0][LANES-1:0] inverse;  // logical lane feeding each physical lane
-  lane_idx_t    [      MODES-1:0][LANES-1:0] inverse_q;
-  trim_code_t   [      LANES-1:0]            phys_other_q;  // mode that is not running
+  trim_code_t  [   LANES-1:0]            code_out_q;  // the trim port
+  trim_code_t  [   LANES-1:0]            code_out_d;
+  logic                                  update_q;
+  logic                                  update_d;
+  trim_code_t  [   LANES-1:0]            switch_phys;
+  lane_idx_t   [   MODES-1:0][LANES-1:0] inverse;  // logical lane feeding each physical lane
+  lane_idx_t   [   MODES-1:0][LANES-1:0] inverse_q;
+  trim_code_t  [   LANES-1:0]            phys_other_q;  // mode that does not run after this slot
 
-  // Slot decision
-  mode_e                                     mode;
-  mode_e                                     mode_next;
-  mode_e                                     mode_other;
-  logic                                      accept_ok;
-  logic                                      accept;
-  logic                                      ready;
-  logic                                      event_strobe;
-  logic                                      flagged_strobe;
-  logic                                      land_now;
-  logic                                      move_refused;
+  // Decisions of this slot
+  mode_e                                 mode;
+  mode_e                                 mode_next;
+  mode_e                                 mode_other;
+  logic                                  move_ok;
+  logic                                  move_accept;
+  logic                                  accept;  // operands are taken
+  logic                                  event_start;  // the event becomes busy
+  logic        [   LANES-1:0]            start_mask;
+  logic                                  event_strobe;  // registered in the cycle before
+  logic                                  flagged_strobe;
+  logic                                  land_now;  // registered in the cycle before
+  logic                                  move_refused;
+
+  // Decisions of the next slot
+  logic                                  busy_next;
+  logic                                  event_strobe_next;
+  logic                                  land_now_next;
+  logic                                  flagged_next;
 
   // SLOT DECISION
   assign mode = ctx_link_i.mode;
@@ -92,18 +130,29 @@ module tic_trim
   // cancelling events accepted until it is taken, so none of them strobes or lands.
   assign busy = busy_q && !ctx_link_i.cal_pending;
 
-  assign accept_ok = cmd_i.freeze && !busy && !ctx_link_i.apply_pending;
-  assign accept = cmd_i.move_req && accept_ok;
+  // An automatic event accepted in the cycle before counts as busy for every request.
+  assign move_ok = cmd_i.freeze && !busy && !auto_start_q && !ctx_link_i.apply_pending;
+  assign move_accept = cmd_i.move_req && move_ok;
 
-  assign ready = busy && !strobed_q && prep_q == '0;
-  assign event_strobe = ready && ctx_link_i.event_ok && !ctx_link_i.switch_take &&
-                        !ctx_link_i.cal_take;
+  // A switch on the request slot advances the generation at the request edge, so the request is
+  // stale and dropped.
+  assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy && !auto_start_q &&
+                   !ctx_link_i.apply_pending && !ctx_link_i.cal_pending && !ctx_link_i.switch_take &&
+                   auto_event_i.gen == gen_i;
+  assign auto_accept = auto_request && auto_ok;
+  assign auto_dropped = auto_request && !auto_ok;
+
+  // An automatic request comes in the cycle before its request edge, so its event starts in the
+  // cycle after acceptance, like a move accepted at that edge. This also keeps the tracking check
+  // of the working set off the next-slot decision.
+  assign accept = move_accept || auto_accept;
+  assign event_start = move_accept || auto_start_q;
+  assign start_mask = auto_start_q ? auto_mask_q : move_mask;
   assign flagged_strobe = boot_q || ctx_link_i.switch_take || ctx_link_i.cal_take;
-  assign land_now = busy && strobed_q && land_count_q == '0;
 
-  // A switch drops an event whose strobe has not gone out, including one accepted this cycle.
-  assign move_refused = (cmd_i.move_req && !accept_ok) ||
-                        (ctx_link_i.switch_take && ((busy && !strobed_q) || accept));
+  // A switch drops an event whose strobe has not gone out, including one starting this cycle.
+  assign move_refused = (cmd_i.move_req && !move_ok) ||
+                        (ctx_link_i.switch_take && ((busy && !strobed_q) || event_start));
 
   // HARDWARE RESET STROBE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,93 +165,182 @@ module tic_trim
     end
   end
 
-  // EVENT STATE
+  // AUTOMATIC REQUEST
+  tic_trim_auto u_auto (
+      .auto_event_i(auto_event_i),
+      .mode_i      (mode),
+      .skew_i      (ctx_link_i.work_skew),
+      .code_i      (code_q[mode]),
+      .request_o   (auto_request),
+      .mask_o      (auto_mask),
+      .code_o      (auto_code),
+      .base_o      (auto_base),
+      .delta_o     (auto_delta),
+      .up_o        (auto_up),
+      .rail_o      (auto_rail)
+  );
+
+  // EVENT OPERANDS
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      move_mask[l]  = cmd_i.stage_code[l] != code_q[mode][l];
+      move_delta[l] = $signed({1'b0, cmd_i.stage_code[l]}) - $signed({1'b0, code_q[mode][l]});
+    end
+
+    if (auto_accept) begin
+      accept_mask  = auto_mask;
+      accept_code  = auto_code;
+      accept_base  = auto_base;
+      accept_delta = auto_delta;
+    end else begin
+      accept_mask = move_mask;
+      accept_code = cmd_i.stage_code;
+      for (int l = 0; l < LANES; l++) begin
+        accept_base[l] = event_base_t'(ctx_link_i.work_skew[l]);
+      end
+      accept_delta = move_delta;
+    end
+  end
+
+  // EVENT STATE AFTER THIS SLOT
+  always_comb begin
+    busy_d       = busy_q;
+    strobed_d    = strobed_q;
+    mask_d       = mask_q;
+    land_count_d = land_count_q;
+    prep_count_d = prep_count_q == '0 ? '0 : prep_count_q - 1'b1;
+    if (busy_q && strobed_q && land_count_q != '0) begin
+      land_count_d = land_count_q - 1'b1;
+    end
+
+    if (ctx_link_i.cal_take) begin
+      busy_d       = 1'b1;
+      strobed_d    = 1'b1;
+      prep_count_d = '0;
+      mask_d       = '0;
+      land_count_d = cmd_i.settle;
+    end else if (ctx_link_i.switch_take || land_now || ctx_link_i.cal_pending) begin
+      busy_d       = 1'b0;
+      strobed_d    = 1'b0;
+      prep_count_d = '0;
+      mask_d       = '0;
+    end else if (event_start) begin
+      busy_d       = 1'b1;
+      prep_count_d = PREP_LOAD;
+      mask_d       = start_mask;
+    end else if (event_strobe) begin
+      strobed_d    = 1'b1;
+      land_count_d = cmd_i.settle;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= 1'b0;
       strobed_q    <= 1'b0;
-      prep_q       <= '0;
+      prep_count_q <= '0;
       mask_q       <= '0;
       land_count_q <= '0;
+      auto_q       <= 1'b0;
+      acquire_q    <= 1'b0;
+      groups_q     <= '0;
+      phys_load_q  <= 1'b0;
+      auto_start_q <= 1'b0;
+      auto_mask_q  <= '0;
     end else begin
-      prep_q <= {prep_q[PREP_STAGES-2:0], 1'b0};
-      if (busy_q && strobed_q && land_count_q != '0) begin
-        land_count_q <= land_count_q - 1'b1;
+      busy_q       <= busy_d;
+      strobed_q    <= strobed_d;
+      prep_count_q <= prep_count_d;
+      mask_q       <= mask_d;
+      land_count_q <= land_count_d;
+      phys_load_q  <= accept;
+      auto_start_q <= auto_accept;
+      if (auto_accept) begin
+        auto_mask_q <= auto_mask;
+        auto_q      <= 1'b1;
+        acquire_q   <= auto_event_i.acquire;
+        groups_q    <= auto_event_i.groups;
+      end else if (ctx_link_i.cal_take || move_accept) begin
+        auto_q <= 1'b0;
       end
+    end
+  end
 
-      if (ctx_link_i.cal_take) begin
-        busy_q       <= 1'b1;
-        strobed_q    <= 1'b1;
-        prep_q       <= '0;
-        mask_q       <= '0;
-        land_count_q <= cmd_i.settle;
-      end else if (ctx_link_i.switch_take || land_now || ctx_link_i.cal_pending) begin
-        busy_q    <= 1'b0;
-        strobed_q <= 1'b0;
-        prep_q    <= '0;
-        mask_q    <= '0;
-      end else if (accept) begin
-        busy_q <= 1'b1;
-        prep_q <= PREP_STAGES'(1);
-        for (int l = 0; l < LANES; l++) begin
-          mask_q[l] <= cmd_i.stage_code[l] != code_q[mode][l];
-        end
-      end else if (event_strobe) begin
-        strobed_q    <= 1'b1;
-        land_count_q <= cmd_i.settle;
-      end
+  // NEXT SLOT DECISION
+  // The strobe and the landing of slot n + 1 are decided in the cycle before edge n + 1 from the
+  // event state after slot n, so the trim port comes straight from flops.
+  // A strobed event is always busy, so the landing does not wait for the busy flag.
+  assign busy_next = busy_d && !ctx_next_i.cal_pending;
+  assign event_strobe_next = busy_next && !strobed_d && prep_count_d == '0 &&
+                             ctx_next_i.event_ok && !ctx_next_i.switch_take &&
+                             !ctx_next_i.cal_take;
+  assign land_now_next = strobed_d && land_count_d == '0 && !ctx_next_i.cal_pending;
+  assign flagged_next = !started_q || ctx_next_i.switch_take || ctx_next_i.cal_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_strobe <= 1'b0;
+      land_now     <= 1'b0;
+    end else begin
+      event_strobe <= event_strobe_next;
+      land_now     <= land_now_next;
     end
   end
 
   // HELD PAIRS
-  // d' = clamp(d - (new - old) * step) and e' = d'^2 / 2, one step per cycle of TRIM_PREP
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      code_delta[l]  = $signed({1'b0, cmd_i.stage_code[l]}) - $signed({1'b0, code_q[mode][l]});
-      step_signed[l] = $signed({1'b0, step_q[mode][l]});
-      moved_skew[l]  = diff_t'(base_skew_q[l]) - diff_t'(move_q[l]);
-      if (moved_skew[l] > DIFF_MAX) begin
-        clamped_skew[l] = SKEW_MAX;
-      end else if (moved_skew[l] < DIFF_MIN) begin
-        clamped_skew[l] = SKEW_MIN;
-      end else begin
-        clamped_skew[l] = skew_t'(moved_skew[l]);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      for (int l = 0; l < LANES; l++) begin
-        event_code_q[l] <= cmd_i.stage_code[l];
-        base_skew_q[l]  <= ctx_link_i.work_skew[l];
-        move_q[l]       <= code_delta[l] * step_signed[l];
+      event_code_q <= accept_code;
+      event_ref_q  <= auto_event_i.est_ref;
+    end
+  end
+
+  tic_trim_prep u_prep (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(accept),
+      .base_i (accept_base),
+      .delta_i(accept_delta),
+      .step_i (step_q[mode]),
+      .skew_o (held_skew),
+      .esq_o  (held_esq),
+      .done_o (prep_done)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (phys_load_q) begin
+      for (int p = 0; p < LANES; p++) begin
+        event_phys_q[p] <= event_code_q[inverse_q[mode][p]];
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (prep_q[0]) begin
-      for (int l = 0; l < LANES; l++) begin
-        held_skew_q[l]  <= clamped_skew[l];
-        event_phys_q[l] <= event_code_q[inverse_q[mode][l]];
-      end
-    end
-  end
-
-  for (genvar l = 0; l < LANES; l++) begin : gen_held_esq
-    tic_esq u_esq (
-        .clk_i (clk_i),
-        .skew_i(held_skew_q[l]),
-        .esq_o (held_esq[l])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prep_q[PREP_STAGES-1]) begin
-      held_esq_q <= held_esq;
-    end
-  end
+  // STEP LEARNING
+  tic_trim_learn u_learn (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mode_i         (mode),
+      .skew_i         (ctx_link_i.work_skew),
+      .mode_next_i    (ctx_next_i.mode),
+      .skew_next_i    (ctx_next_i.work_skew),
+      .step_i         (step_q[mode]),
+      .update_i       (auto_event_i.learn),
+      .update_groups_i(auto_event_i.learn_groups),
+      .update_ref_i   (auto_event_i.est_ref),
+      .period_i       (auto_event_i.learn_period),
+      .shift_i        (auto_event_i.learn_shift),
+      .event_i        (accept),
+      .event_mask_i   (accept_mask),
+      .track_i        (auto_accept && !auto_event_i.acquire),
+      .up_i           (auto_up),
+      .event_ref_i    (auto_event_i.est_ref),
+      .land_i         (auto_landed),
+      .held_skew_i    (held_skew),
+      .idle_i         (ctx_link_i.switch_take || ctx_link_i.cal_take),
+      .clear_i        (ctx_link_i.cal_take),
+      .step_we_o      (learn_we),
+      .step_o         (learn_step)
+  );
 
   // CONTEXTS
   always_comb begin
@@ -211,6 +349,13 @@ module tic_trim
 
     if (event_strobe) begin
       code_d[mode] = event_code_q;
+    end
+
+    // A learned step is taken at the read point, and a step write at the same edge wins.
+    for (int l = 0; l < LANES; l++) begin
+      if (learn_we[l]) begin
+        step_d[mode][l] = learn_step[l];
+      end
     end
 
     if (cmd_i.step_we) begin
@@ -238,9 +383,10 @@ module tic_trim
   end
 
   // INVERSE LANE MAPS
-  // The mode that is not running has fixed codes, so its physical codes are kept ready for a
-  // switch. A switch back needs them one slot after the switch slot at the earliest, which the
-  // single register stage meets. The running mode's physical codes are the output register.
+  // The mode that does not run after this slot keeps its codes, so its physical codes are kept
+  // ready for a switch. A switch needs them in the cycle before its slot, at least two slots after
+  // the previous switch, which the register stage meets. The running mode's physical codes are the
+  // trim port itself.
   always_comb begin
     for (int m = 0; m < MODES; m++) begin
       for (int p = 0; p < LANES; p++) begin
@@ -254,7 +400,7 @@ module tic_trim
     end
   end
 
-  assign mode_other = mode_e'(!mode);
+  assign mode_other = mode_e'(!mode_next);
 
   always_ff @(posedge clk_i) begin
     inverse_q <= inverse;
@@ -263,50 +409,55 @@ module tic_trim
     end
   end
 
-  // STROBE
-  assign switch_phys = ctx_link_i.switch_mode == mode ? code_out_q : phys_other_q;
+  // TRIM PORT
+  assign switch_phys = ctx_next_i.switch_mode == ctx_next_i.mode ? code_out_q : phys_other_q;
 
   always_comb begin
-    if (ctx_link_i.cal_take) begin
-      code_out = {LANES{TRIM_RESET}};
-    end else if (ctx_link_i.switch_take) begin
-      code_out = switch_phys;
-    end else if (event_strobe) begin
-      code_out = event_phys_q;
+    if (ctx_next_i.cal_take) begin
+      code_out_d = {LANES{TRIM_RESET}};
+    end else if (ctx_next_i.switch_take) begin
+      code_out_d = switch_phys;
+    end else if (event_strobe_next) begin
+      code_out_d = event_phys_q;
     end else begin
-      code_out = code_out_q;
+      code_out_d = code_out_q;
     end
   end
+
+  assign update_d = flagged_next || event_strobe_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       code_out_q <= {LANES{TRIM_RESET}};
+      update_q   <= 1'b0;
     end else begin
-      code_out_q <= code_out;
+      code_out_q <= code_out_d;
+      update_q   <= update_d;
     end
   end
 
-  // The strobe slot is decided in the cycle the slot spends in ingest stage 1, and the converter
-  // must see the strobe in that same cycle, so the port is a mux of registers steered by the take
-  // signals rather than a register.
-  assign trim_code_o   = code_out;
-  assign trim_update_o = flagged_strobe || event_strobe;
+  assign trim_code_o   = code_out_q;
+  assign trim_update_o = update_q;
 
-  // SWITCH LANDING
+  // SWITCH LANDINGS
+  // A second switch can be taken two slots after the first, before the first has landed, so every
+  // switch keeps its own landing.
+  always_comb begin
+    switch_pipe_d = switch_pipe_q >> 1;
+    if (ctx_link_i.switch_take) begin
+      switch_pipe_d[cmd_i.settle] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      switch_wait_q  <= 1'b0;
-      switch_count_q <= '0;
-    end else if (ctx_link_i.switch_take) begin
-      switch_wait_q  <= 1'b1;
-      switch_count_q <= cmd_i.settle;
-    end else if (switch_wait_q) begin
-      switch_wait_q  <= switch_count_q != '0;
-      switch_count_q <= switch_count_q - 1'b1;
+      switch_pipe_q <= '0;
+    end else begin
+      switch_pipe_q <= switch_pipe_d;
     end
   end
 
-  assign switch_land = switch_wait_q && switch_count_q == '0;
+  assign switch_land = switch_pipe_q[0];
 
   // UNSETTLED RUN
   assign unsettled_load = cmd_i.settle + 1'b1;
@@ -327,15 +478,25 @@ module tic_trim
     end
   end
 
-  // LINK AND STATUS
+  // LINKS AND STATUS
   always_comb begin
-    trim_link_o.land_now = land_now;
-    trim_link_o.land_mask = strobed_q ? mask_q : '0;
-    trim_link_o.land_skew = held_skew_q;
-    trim_link_o.land_esq = held_esq_q;
-    trim_link_o.unsettled = unsettled;
-    trim_link_o.event_busy = busy;
+    trim_link_o.land_now    = land_now;
+    trim_link_o.land_mask   = strobed_q ? mask_q : '0;
+    trim_link_o.land_skew   = held_skew;
+    trim_link_o.land_esq    = held_esq;
+    trim_link_o.unsettled   = unsettled;
+    trim_link_o.event_busy  = busy;
     trim_link_o.switch_land = switch_land;
+  end
+
+  always_comb begin
+    trim_next_o.land_now    = land_now_next;
+    trim_next_o.land_mask   = strobed_d ? mask_d : '0;
+    trim_next_o.land_skew   = held_skew;
+    trim_next_o.land_esq    = held_esq;
+    trim_next_o.unsettled   = flagged_next || unsettled_count_d != '0;
+    trim_next_o.event_busy  = busy_next;
+    trim_next_o.switch_land = switch_pipe_d[0];
   end
 
   always_comb begin
@@ -343,30 +504,84 @@ module tic_trim
     status_o.step          = step_q[mode];
     status_o.event_pending = busy;
     status_o.move_refused  = move_refused;
-    status_o.rail          = 1'b0;  // automatic events only
+    status_o.rail          = auto_rail;
   end
+
+  // A switch on the landing slot cancels the landing.
+  assign auto_landed = land_now && auto_q && !ctx_link_i.switch_take;
+
+  always_comb begin
+    auto_status_o.accepted       = auto_accept;
+    auto_status_o.dropped        = auto_dropped;
+    auto_status_o.landed         = auto_landed;
+    auto_status_o.landed_acquire = auto_landed && acquire_q;
+    auto_status_o.landed_groups  = auto_landed ? groups_q : '0;
+    auto_status_o.rail           = auto_rail;
+  end
+
+  // Requests are judged on the slot's own pending apply.
+  logic unused_next;
+  assign unused_next = ctx_next_i.apply_pending;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [31:0] slot_count_q;
-  logic [31:0] land_slot_q;
-  logic [31:0] switch_land_slot_q;
-  logic        update_past_q;
+  logic      [        31:0]               slot_count_q;
+  logic      [        31:0]               land_slot_q;
+  logic                                   update_past_q;
+  logic      [SETTLE_MAX:0]               switch_history_q;  // bit k: switch on the slot k + 1 back
+  logic      [SETTLE_MAX:0][SETTLE_W-1:0] settle_history_q;
+  logic                                   switch_land_expected;
+  logic                                   event_strobe_now;
+  logic                                   ref_code_kept;
+  lane_idx_t                              ref_offset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_count_q <= '0;
       land_slot_q <= '0;
-      switch_land_slot_q <= '1;
       update_past_q <= 1'b0;
+      switch_history_q <= '0;
+      settle_history_q <= '0;
     end else begin
       slot_count_q  <= slot_count_q + 1'b1;
       update_past_q <= trim_update_o;
       if (event_strobe || ctx_link_i.cal_take) begin
         land_slot_q <= slot_count_q + 32'(cmd_i.settle) + 1'b1;
       end
-      if (ctx_link_i.switch_take) begin
-        switch_land_slot_q <= slot_count_q + 32'(cmd_i.settle) + 1'b1;
+      switch_history_q <= {switch_history_q[SETTLE_MAX-1:0], ctx_link_i.switch_take};
+      settle_history_q <= {settle_history_q[SETTLE_MAX-1:0], cmd_i.settle};
+    end
+  end
+
+  always_comb begin
+    switch_land_expected = 1'b0;
+    for (int k = 0; k <= SETTLE_MAX; k++) begin
+      if (switch_history_q[k] && int'(settle_history_q[k]) == k) begin
+        switch_land_expected = 1'b1;
+      end
+    end
+  end
+
+  // Strobe of this slot as the trim events define it, from the state before the slot
+  assign event_strobe_now = busy && !strobed_q && prep_count_q == '0 && ctx_link_i.event_ok &&
+                            !ctx_link_i.switch_take && !ctx_link_i.cal_take;
+
+  // The reference channel of every group of an automatic event keeps its code.
+  always_comb begin
+    ref_offset = event_ref_q;
+    if (mode == MODE_DUAL) begin
+      ref_offset[LANE_W-1] = 1'b0;
+    end
+    ref_code_kept = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      lane_idx_t ref_lane;
+      ref_lane = ref_offset;
+      if (mode == MODE_DUAL) begin
+        ref_lane[LANE_W-1] = g[0];
+      end
+      if (groups_q[g] && (mode == MODE_DUAL || g == 0) &&
+          event_code_q[ref_lane] != code_q[mode][ref_lane]) begin
+        ref_code_kept = 1'b0;
       end
     end
   end
@@ -375,8 +590,7 @@ module tic_trim
   assert property (@(posedge clk_i) disable iff (!rst_ni) !land_now || slot_count_q == land_slot_q);
 
   a_switch_land_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    switch_land == (slot_count_q == switch_land_slot_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_land == switch_land_expected);
 
   a_pending_reset_cancels :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -388,7 +602,45 @@ module tic_trim
     !(update_past_q && trim_update_o) || ctx_link_i.switch_take || ctx_link_i.cal_take);
 
   a_codes_change_on_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) code_out == code_out_q || trim_update_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) code_out_d == code_out_q || update_d);
+
+  a_strobe_decided_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe == event_strobe_now);
+
+  a_landing_decided_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land_now == (busy && strobed_q && land_count_q == '0));
+
+  a_update_is_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trim_update_o == (flagged_strobe || event_strobe));
+
+  a_pairs_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe |-> prep_done);
+
+  a_pairs_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy && strobed_q && mask_q != '0 |-> prep_done);
+
+  a_reference_code_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe && auto_q |-> ref_code_kept);
+
+  a_auto_one_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(auto_event_i.acquire && auto_event_i.track));
+
+  a_auto_not_with_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_accept && move_accept));
+
+  a_strobed_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !strobed_q || busy_q);
+
+  for (genvar m = 0; m < MODES; m++) begin : g_mode_assert
+    for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
+      a_step_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) step_q[m][l] >= trim_step_t'(1888));
+    end
+  end
 
   a_settle_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -398,7 +650,18 @@ module tic_trim
 `ifndef FORMAL
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {trim_update_o, trim_code_o, land_now, unsettled, busy, move_refused, switch_land}
+      {
+        trim_update_o,
+        trim_code_o,
+        land_now,
+        unsettled,
+        busy,
+        move_refused,
+        switch_land,
+        auto_status_o.accepted,
+        auto_status_o.dropped,
+        auto_status_o.landed
+      }
   ));
 `endif
 `endif
