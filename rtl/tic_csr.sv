@@ -28,86 +28,113 @@ module tic_csr
     output trim_cmd_t      trim_cmd_o,
     input  trim_status_t   trim_status_i,
 
+    // CALIBRATION PLANE
+    output cal_cfg_t                     cal_cfg_o,
+    input  qual_status_t                 qual_status_i,
+    input  cal_status_t                  cal_status_i,
+    input  msd_state_t                   msd_state_i,
+    input  og_state_t                    og_state_i,
+    input  auto_status_t                 auto_status_i,
+    output capture_cmd_t                 capture_cmd_o,
+    input  capture_status_t              capture_status_i,
+    output capture_read_t                capture_read_o,
+    input  logic            [APB_DW-1:0] capture_rdata_i,
+
     output logic irq_o
 );
 
-  // Write data is checked in full during the first access cycle, so only the bits that a field
-  // can use are kept for the second.
-  localparam int unsigned WDATA_W = (LANES > STEP_W) ? LANES : STEP_W;
-
   // ACCESS PHASE
-  logic                           access_start;
-  logic                           pready_q;
-  csr_sel_e                       sel_d;
-  csr_sel_e                       sel_q;
-  lane_idx_t                      lane_q;
-  logic                           write_q;
-  logic       [      WDATA_W-1:0] wdata_q;
-  logic                           write_ok;
-  logic                           decode_err_d;
-  logic                           decode_err_q;
-  logic                           map_locked;
-  logic                           slverr;
-  logic                           write_fire;
-  logic       [       APB_DW-1:0] read_data;
+  logic                            access_start;
+  logic                            pready_q;
+  csr_sel_e                        sel_d;
+  csr_sel_e                        sel_q;
+  lane_idx_t                       lane_q;
+  logic                            write_q;
+  logic       [        APB_DW-1:0] wdata_q;
+  logic                            write_ok;
+  logic                            decode_err_d;
+  logic                            decode_err_q;
+  logic                            map_locked;
+  logic                            slverr;
+  logic                            write_fire;
+  logic       [        APB_DW-1:0] read_data;
 
   // REGISTER STATE
-  logic                           freeze_q;
-  mode_e                          mode_target_q;
-  logic                           mode_at_sync_q;
-  logic       [     SETTLE_W-1:0] settle_q;
-  pattern_e                       pattern_q;
-  err_reg_t                       err_q;
-  err_reg_t                       err_d;
-  err_reg_t                       err_set;
-  logic       [         IRQS-1:0] irq_status_q;
-  logic       [         IRQS-1:0] irq_status_d;
-  logic       [         IRQS-1:0] irq_set;
-  logic       [         IRQS-1:0] irq_enable_q;
-  logic       [         IRQS-1:0] irq_enable_d;
-  logic                           irq_q;
-  logic       [        LANES-1:0] pattern_err_prev_q;
-  lane_map_t  [        MODES-1:0] lane_map_q;
-  logic       [        MODES-1:0] map_ok_d;
-  logic       [        MODES-1:0] map_ok_q;
-  trim_code_t [        LANES-1:0] stage_code_q;
+  logic                            freeze_q;
+  mode_e                           mode_target_q;
+  logic                            mode_at_sync_q;
+  logic       [      SETTLE_W-1:0] settle_q;
+  pattern_e                        pattern_q;
+  err_reg_t                        err_q;
+  err_reg_t                        err_d;
+  err_reg_t                        err_set;
+  logic       [          IRQS-1:0] irq_status_q;
+  logic       [          IRQS-1:0] irq_status_d;
+  logic       [          IRQS-1:0] irq_set;
+  logic       [          IRQS-1:0] irq_enable_q;
+  logic       [          IRQS-1:0] irq_enable_d;
+  logic                            irq_q;
+  logic       [         LANES-1:0] pattern_err_prev_q;
+  lane_map_t  [         MODES-1:0] lane_map_q;
+  logic       [         MODES-1:0] map_ok_d;
+  logic       [         MODES-1:0] map_ok_q;
+  trim_code_t [         LANES-1:0] stage_code_q;
+  logic                            capture_at_sync_q;
+  logic                            capture_source_q;
 
   // ACTION PULSES
-  logic                           stage_we_q;
-  logic                           apply_req_q;
-  logic                           switch_req_q;
-  logic                           cal_reset_q;
-  logic                           move_req_q;
-  logic                           step_we_q;
+  logic                            stage_we_q;
+  logic                            apply_req_q;
+  logic                            switch_req_q;
+  logic                            cal_reset_q;
+  logic                            move_req_q;
+  logic                            step_we_q;
+  logic                            capture_arm_q;
+  logic                            ref_change;
 
   // ADDRESS DECODE
-  logic       [ARRAY_INDEX_W-1:0] array_index;
-  logic                           control_space;
-  logic                           array_space;
+  logic       [ ARRAY_INDEX_W-1:0] array_index;
+  logic                            control_space;
+  logic                            array_space;
+  logic                            capture_space;
+  logic       [CAPTURE_WORD_W-1:0] capture_word;
+  logic                            capture_word_ok;
+  logic                            cal_hit;
+  logic                            cal_writable;
+  logic                            snap_hit;
+  logic                            snap_writable;
 
   assign array_index = paddr_i[2+:ARRAY_INDEX_W];
   assign control_space = paddr_i[APB_AW-1:2+CONTROL_INDEX_W] == '0;
   assign array_space = (paddr_i[APB_AW-1:ARRAY_BLOCK_LSB+ARRAY_BLOCK_W] == '0)
       && (32'(array_index) < LANES);
 
+  // The capture window 0x4000 to 0xBFFF is where address bits 15 and 14 differ.
+  assign capture_space = paddr_i[APB_AW-1] ^ paddr_i[APB_AW-2];
+  assign capture_word = paddr_i[CAPTURE_WORD_LSB+:CAPTURE_WORD_W];
+  assign capture_word_ok = (32'(capture_word) < CAPTURE_DATA_WORDS)
+      || ((32'(capture_word) >= CAPTURE_TUSER_WORD)
+          && (32'(capture_word) < CAPTURE_TUSER_WORD + CAPTURE_TUSER_WORDS));
+
   always_comb begin
     sel_d = SEL_NONE;
     if (control_space) begin
       case (paddr_i[2+:CONTROL_INDEX_W])
-        WORD_ID:          sel_d = SEL_ID;
-        WORD_CTRL:        sel_d = SEL_CTRL;
-        WORD_STATUS:      sel_d = SEL_STATUS;
-        WORD_MODE:        sel_d = SEL_MODE;
-        WORD_APPLY:       sel_d = SEL_APPLY;
-        WORD_TRIM_CTRL:   sel_d = SEL_TRIM_CTRL;
-        WORD_TRIM_MOVE:   sel_d = SEL_TRIM_MOVE;
-        WORD_ERR:         sel_d = SEL_ERR;
-        WORD_IRQ_STATUS:  sel_d = SEL_IRQ_STATUS;
-        WORD_IRQ_ENABLE:  sel_d = SEL_IRQ_ENABLE;
-        WORD_PATTERN:     sel_d = SEL_PATTERN;
-        WORD_PATTERN_ERR: sel_d = SEL_PATTERN_ERR;
-        WORD_OVR_STATUS:  sel_d = SEL_OVR_STATUS;
-        default:          sel_d = SEL_NONE;
+        WORD_ID:           sel_d = SEL_ID;
+        WORD_CTRL:         sel_d = SEL_CTRL;
+        WORD_STATUS:       sel_d = SEL_STATUS;
+        WORD_MODE:         sel_d = SEL_MODE;
+        WORD_APPLY:        sel_d = SEL_APPLY;
+        WORD_TRIM_CTRL:    sel_d = SEL_TRIM_CTRL;
+        WORD_TRIM_MOVE:    sel_d = SEL_TRIM_MOVE;
+        WORD_ERR:          sel_d = SEL_ERR;
+        WORD_IRQ_STATUS:   sel_d = SEL_IRQ_STATUS;
+        WORD_IRQ_ENABLE:   sel_d = SEL_IRQ_ENABLE;
+        WORD_PATTERN:      sel_d = SEL_PATTERN;
+        WORD_PATTERN_ERR:  sel_d = SEL_PATTERN_ERR;
+        WORD_OVR_STATUS:   sel_d = SEL_OVR_STATUS;
+        WORD_CAPTURE_CTRL: sel_d = SEL_CAPTURE_CTRL;
+        default:           sel_d = SEL_NONE;
       endcase
     end else if (array_space) begin
       case (paddr_i[ARRAY_BLOCK_LSB+:ARRAY_BLOCK_W])
@@ -128,6 +155,12 @@ module tic_csr
         BLOCK_TRIM_STEP:       sel_d = SEL_TRIM_STEP;
         default:               sel_d = SEL_NONE;
       endcase
+    end else if (cal_hit) begin
+      sel_d = SEL_CAL;
+    end else if (snap_hit) begin
+      sel_d = SEL_SNAP;
+    end else if (capture_space && capture_word_ok) begin
+      sel_d = SEL_CAPTURE;
     end
   end
 
@@ -163,6 +196,7 @@ module tic_csr
       SEL_LANE_MAP_SINGLE, SEL_LANE_MAP_DUAL: outside_zero = (pwdata_i & ~LANE_MAP_MASK) == '0;
       SEL_TRIM_STAGE:                         outside_zero = (pwdata_i & ~TRIM_CODE_MASK) == '0;
       SEL_TRIM_STEP:                          outside_zero = (pwdata_i & ~STEP_MASK) == '0;
+      SEL_CAPTURE_CTRL:                       outside_zero = (pwdata_i & ~CAPTURE_CTRL_MASK) == '0;
       default:                                outside_zero = 1'b0;
     endcase
   end
@@ -171,7 +205,7 @@ module tic_csr
     case (sel_d)
       SEL_CTRL, SEL_MODE, SEL_APPLY, SEL_TRIM_MOVE, SEL_ERR, SEL_IRQ_STATUS, SEL_IRQ_ENABLE,
           SEL_PATTERN_ERR, SEL_OVR_STATUS, SEL_LANE_MAP_SINGLE, SEL_LANE_MAP_DUAL,
-          SEL_TRIM_STAGE:
+          SEL_TRIM_STAGE, SEL_CAPTURE_CTRL:
       write_ok = outside_zero;
       SEL_TRIM_CTRL: write_ok = outside_zero && settle_in_range;
       SEL_PATTERN: write_ok = outside_zero && (pwdata_i[1:0] != 2'd3);
@@ -179,6 +213,8 @@ module tic_csr
       SEL_OFFSET_STAGE: write_ok = offset_extended;
       SEL_GAIN_STAGE: write_ok = word_extended;
       SEL_SKEW_STAGE: write_ok = word_extended && skew_in_range;
+      SEL_CAL: write_ok = cal_writable;
+      SEL_SNAP: write_ok = snap_writable;
       default: write_ok = 1'b0;
     endcase
   end
@@ -204,7 +240,7 @@ module tic_csr
         sel_q    <= sel_d;
         lane_q   <= paddr_i[2+:LANE_W];
         write_q  <= pwrite_i;
-        wdata_q  <= pwdata_i[WDATA_W-1:0];
+        wdata_q  <= pwdata_i;
         decode_err_q <= decode_err_d;
       end
     end
@@ -218,12 +254,18 @@ module tic_csr
            && ((ctx_status_i.mode == MODE_SINGLE) || ctx_status_i.switch_pending))
        || ((sel_q == SEL_LANE_MAP_DUAL)
            && ((ctx_status_i.mode == MODE_DUAL) || ctx_status_i.switch_pending)));
-  assign slverr = decode_err_q || map_locked;
+
+  // The capture buffer can be read only once a capture has finished, and DONE is checked as it
+  // stands in the completing cycle.
+  logic capture_unready;
+
+  assign capture_unready = (sel_q == SEL_CAPTURE) && !capture_status_i.done;
+  assign slverr = decode_err_q || map_locked || capture_unready;
   assign write_fire = pready_q && write_q && !slverr;
 
   assign pready_o = pready_q;
   assign pslverr_o = pready_q && slverr;
-  assign prdata_o = (pready_q && !write_q) ? read_data : '0;
+  assign prdata_o = (pready_q && !write_q && !slverr) ? read_data : '0;
 
   // WRITE STROBES
   logic  ctrl_we;
@@ -241,6 +283,10 @@ module tic_csr
   logic  stage_we;
   logic  trim_stage_we;
   logic  trim_step_we;
+  logic  capture_ctrl_we;
+  logic  capture_refused;
+  logic  cal_we;
+  logic  snap_we;
   mode_e lane_map_mode;
   logic  apply_any;
 
@@ -261,6 +307,10 @@ module tic_csr
       && ((sel_q == SEL_OFFSET_STAGE) || (sel_q == SEL_GAIN_STAGE) || (sel_q == SEL_SKEW_STAGE));
   assign trim_stage_we = write_fire && (sel_q == SEL_TRIM_STAGE);
   assign trim_step_we = write_fire && (sel_q == SEL_TRIM_STEP);
+  assign capture_ctrl_we = write_fire && (sel_q == SEL_CAPTURE_CTRL) && !capture_status_i.running;
+  assign capture_refused = write_fire && (sel_q == SEL_CAPTURE_CTRL) && capture_status_i.running;
+  assign cal_we = write_fire && (sel_q == SEL_CAL);
+  assign snap_we = write_fire && (sel_q == SEL_SNAP);
 
   assign lane_map_mode = (sel_q == SEL_LANE_MAP_DUAL) ? MODE_DUAL : MODE_SINGLE;
   assign apply_any = wdata_q[APPLY_OFFSET] || wdata_q[APPLY_GAIN] || wdata_q[APPLY_SKEW];
@@ -268,12 +318,14 @@ module tic_csr
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freeze_q       <= 1'b0;
-      mode_target_q  <= MODE_SINGLE;
-      mode_at_sync_q <= 1'b0;
-      settle_q       <= SETTLE_RESET;
-      pattern_q      <= PATTERN_OFF;
-      irq_enable_q   <= '0;
+      freeze_q          <= 1'b0;
+      mode_target_q     <= MODE_SINGLE;
+      mode_at_sync_q    <= 1'b0;
+      settle_q          <= SETTLE_RESET;
+      pattern_q         <= PATTERN_OFF;
+      irq_enable_q      <= '0;
+      capture_at_sync_q <= 1'b0;
+      capture_source_q  <= 1'b0;
     end else begin
       if (ctrl_we) begin
         freeze_q <= wdata_q[0];
@@ -289,6 +341,10 @@ module tic_csr
         pattern_q <= pattern_e'(wdata_q[1:0]);
       end
       irq_enable_q <= irq_enable_d;
+      if (capture_ctrl_we) begin
+        capture_at_sync_q <= wdata_q[CAPTURE_AT_SYNC];
+        capture_source_q  <= wdata_q[CAPTURE_SOURCE];
+      end
     end
   end
 
@@ -342,11 +398,18 @@ module tic_csr
     err_set.switch_refused = ctx_status_i.switch_refused;
     err_set.move_refused = trim_status_i.move_refused;
     err_set.sync_held = ctx_status_i.sync_held;
+    err_set.capture_refused = capture_refused;
+    err_set.auto_dropped = auto_status_i.dropped;
 
     irq_set = '0;
-    irq_set[IRQ_TRIM_RAIL] = trim_status_i.rail;
+    irq_set[IRQ_QUAL_LOSS0] = qual_status_i.loss[0];
+    irq_set[IRQ_QUAL_LOSS1] = qual_status_i.loss[1];
+    irq_set[IRQ_EST_RANGE] = cal_status_i.est_range;
+    irq_set[IRQ_TRIM_RAIL] = trim_status_i.rail || cal_status_i.rail;
     irq_set[IRQ_PATTERN] = |(ingest_status_i.pattern_err & ~pattern_err_prev_q);
+    irq_set[IRQ_CAPTURE] = capture_status_i.done_pulse;
     irq_set[IRQ_SWITCH_DONE] = ctx_status_i.switch_done;
+    irq_set[IRQ_ACQ_DONE] = cal_status_i.acq_done;
   end
 
   assign err_d = (err_q & ~(err_we ? err_reg_t'(wdata_q[ERR_W-1:0]) : '0)) | err_set;
@@ -377,6 +440,7 @@ module tic_csr
       cal_reset_q  <= 1'b0;
       move_req_q   <= 1'b0;
       step_we_q    <= 1'b0;
+      capture_arm_q <= 1'b0;
     end else begin
       stage_we_q   <= stage_we;
       apply_req_q  <= apply_we && apply_any;
@@ -384,6 +448,7 @@ module tic_csr
       cal_reset_q  <= ctrl_we && wdata_q[1];
       move_req_q   <= trim_move_we && wdata_q[0];
       step_we_q    <= trim_step_we;
+      capture_arm_q <= capture_ctrl_we && wdata_q[CAPTURE_ARM];
     end
   end
 
@@ -425,6 +490,7 @@ module tic_csr
     ctx_cmd_o.map_ok           = map_ok_q;
     ctx_cmd_o.freeze           = freeze_q;
     ctx_cmd_o.cal_reset_req    = cal_reset_q;
+    ctx_cmd_o.ref_change       = ref_change;
 
     trim_cmd_o                 = '0;
     trim_cmd_o.freeze          = freeze_q;
@@ -434,7 +500,66 @@ module tic_csr
     trim_cmd_o.step_we         = step_we_q;
     trim_cmd_o.step_lane       = lane_q;
     trim_cmd_o.step_data       = wdata_q[STEP_W-1:0];
+
+    capture_cmd_o              = '0;
+    capture_cmd_o.arm          = capture_arm_q;
+    capture_cmd_o.at_sync      = capture_at_sync_q;
+    capture_cmd_o.source       = capture_source_q;
   end
+
+  // The buffer is read in the first access cycle, so its data is ready in the completing one.
+  always_comb begin
+    capture_read_o       = '0;
+    capture_read_o.read  = access_start && !pwrite_i && (sel_d == SEL_CAPTURE);
+    capture_read_o.frame = {paddr_i[APB_AW-1], paddr_i[CAPTURE_FRAME_LSB+:CAPTURE_FRAME_W-1]};
+    capture_read_o.word  = capture_word;
+  end
+
+  // CALIBRATION PLANE REGISTERS
+  logic [APB_DW-1:0] cal_read_data;
+  logic [APB_DW-1:0] snap_read_data;
+
+  tic_csr_cal u_cal (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .access_i         (access_start),
+      .addr_i           (paddr_i),
+      .wdata_i          (pwdata_i),
+      .hit_o            (cal_hit),
+      .writable_o       (cal_writable),
+      .write_i          (cal_we),
+      .write_data_i     (wdata_q),
+      .read_data_o      (cal_read_data),
+      .qual_status_i    (qual_status_i),
+      .cal_status_i     (cal_status_i),
+      .committed_valid_i(msd_state_i.valid),
+      .cfg_o            (cal_cfg_o),
+      .ref_change_o     (ref_change)
+  );
+
+  tic_csr_snap u_snap (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .access_i    (access_start),
+      .addr_i      (paddr_i),
+      .wdata_i     (pwdata_i),
+      .hit_o       (snap_hit),
+      .writable_o  (snap_writable),
+      .write_i     (snap_we),
+      .write_data_i(wdata_q),
+      .read_data_o (snap_read_data),
+      .msd_i       (msd_state_i.msd),
+      .valid_i     (msd_state_i.valid),
+      .power_i     (og_state_i.power),
+      .mean_i      (og_state_i.mean),
+      .variance_i  (qual_status_i.variance)
+  );
+
+  // The counts and the sequencer handshakes of the calibration plane are not registers.
+  logic unused_plane;
+  assign unused_plane = ^{msd_state_i.count, auto_status_i.accepted, auto_status_i.landed,
+                          auto_status_i.landed_acquire, auto_status_i.landed_groups,
+                          auto_status_i.rail};
 
   // READ MUX
   function automatic logic [APB_DW-1:0] lane_word(logic [LANES-1:0] lanes);
@@ -445,6 +570,7 @@ module tic_csr
   id_reg_t id_word;
   status_reg_t status_word;
   mode_reg_t mode_word;
+  capture_ctrl_reg_t capture_ctrl_word;
 
   always_comb begin
     id_word = '{magic: ID_MAGIC, lanes: 8'(LANES), version: ID_VERSION};
@@ -461,6 +587,12 @@ module tic_csr
     mode_word = '0;
     mode_word.target = mode_target_q;
     mode_word.at_sync = mode_at_sync_q;
+
+    capture_ctrl_word = '0;
+    capture_ctrl_word.arm = capture_status_i.running;
+    capture_ctrl_word.at_sync = capture_at_sync_q;
+    capture_ctrl_word.source = capture_source_q;
+    capture_ctrl_word.done = capture_status_i.done;
   end
 
   // Signed fields are widened through their signed types, so they read back sign extended.
@@ -492,6 +624,10 @@ module tic_csr
       SEL_TRIM_STAGE:      read_data = APB_DW'(stage_code_q[lane_q]);
       SEL_TRIM_CODE:       read_data = APB_DW'(trim_status_i.code[lane_q]);
       SEL_TRIM_STEP:       read_data = APB_DW'(trim_status_i.step[lane_q]);
+      SEL_CAPTURE_CTRL:    read_data = capture_ctrl_word;
+      SEL_CAL:             read_data = cal_read_data;
+      SEL_SNAP:            read_data = snap_read_data;
+      SEL_CAPTURE:         read_data = capture_rdata_i;
       default:             read_data = '0;
     endcase
   end
@@ -502,11 +638,20 @@ module tic_csr
   `define TIC_CSR_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
-  logic [5:0] pulses;
+  logic [7:0] pulses;
   logic       in_access;
   logic       request_held;
 
-  assign pulses = {stage_we_q, apply_req_q, switch_req_q, cal_reset_q, move_req_q, step_we_q};
+  assign pulses = {
+    stage_we_q,
+    apply_req_q,
+    switch_req_q,
+    cal_reset_q,
+    move_req_q,
+    step_we_q,
+    capture_arm_q,
+    ref_change
+  };
   assign in_access = psel_i && penable_i;
   assign request_held = psel_i && !(penable_i && pready_o);
 
@@ -530,6 +675,13 @@ module tic_csr
   `TIC_CSR_ASSERT(a_pulse_after_write, (pulses != '0) |-> $past(write_fire))
   `TIC_CSR_ASSERT(a_one_action_per_write, $onehot0(pulses))
   `TIC_CSR_ASSERT(a_apply_has_field, apply_req_q |-> apply_any)
+  `TIC_CSR_ASSERT(a_arm_when_idle, capture_arm_q |-> !capture_status_i.running)
+
+  // Capture buffer
+  `TIC_CSR_ASSERT(a_capture_read_in_first_cycle,
+                  capture_read_o.read |-> (access_start && !pwrite_i))
+  `TIC_CSR_ASSERT(a_capture_done_not_running, capture_status_i.done |-> !capture_status_i.running)
+  `TIC_CSR_ASSERT(a_refused_only_running, capture_refused |-> capture_status_i.running)
 
   // Register invariants
   `TIC_CSR_ASSERT(a_settle_in_range, (settle_q >= SETTLE_MIN) && (settle_q <= SETTLE_MAX))

@@ -2,12 +2,18 @@
 module tic_out
   import tic_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  out_frame_t               frame_i,
-    output logic                     m_axis_tvalid_o,
-    output logic       [TDATA_W-1:0] m_axis_tdata_o,
-    output logic       [TUSER_W-1:0] m_axis_tuser_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  out_frame_t                    frame_i,
+    input  ingest_frame_t                 ingest_frame_i,
+    output logic                          m_axis_tvalid_o,
+    output logic            [TDATA_W-1:0] m_axis_tdata_o,
+    output logic            [TUSER_W-1:0] m_axis_tuser_o,
+    output out_frame_t                    tap_o,
+    input  capture_cmd_t                  capture_cmd_i,
+    output capture_status_t               capture_status_o,
+    input  capture_read_t                 capture_read_i,
+    output logic            [ APB_DW-1:0] capture_rdata_o
 );
 
 `ifndef SYNTHESIS
@@ -45,6 +51,46 @@ module tic_out
       tuser_q  <= tuser_d;
     end
   end
+
+  // TAP
+  // The calibration plane sees each beat with its slot's control in the cycle it is on the port.
+  frame_meta_t meta_q;
+  logic [GROUPS-1:0] disc_q;
+  logic [LANES-1:0] clip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= '0;
+      disc_q <= '0;
+      clip_q <= '0;
+    end else begin
+      meta_q <= frame_i.meta;
+      disc_q <= frame_i.meta.valid ? frame_i.disc : '0;
+      clip_q <= frame_i.meta.valid ? frame_i.clip : '0;
+    end
+  end
+
+  out_frame_t tap;
+
+  assign tap.meta = meta_q;
+  assign tap.disc = disc_q;
+  assign tap.clip = clip_q;
+  assign tap.data = tdata_q;
+  assign tap_o = tap;
+
+  // CAPTURE BUFFER
+  // The buffer stores the beat from the port registers, so a stored frame is exactly what the
+  // stream carried.
+  tic_capture u_capture (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .beat_i  (tap),
+      .ingest_i(ingest_frame_i),
+      .cmd_i   (capture_cmd_i),
+      .status_o(capture_status_o),
+      .read_i  (capture_read_i),
+      .rdata_o (capture_rdata_o)
+  );
 
   assign m_axis_tvalid_o = tvalid_q;
   assign m_axis_tdata_o  = tdata_q;
