@@ -13,7 +13,7 @@ package tic_model_pkg;
   localparam int STEP_RESET_VALUE = 2097;
   localparam int STEP_LOWEST = 1888;
   localparam int SETTLE_RESET_VALUE = 4;
-  localparam longint MOVE_PREP = 4;
+  localparam longint MOVE_PREP = longint'(M) + 4;  // TRIM_PREP
   localparam int COUNT_MAX = 65535;
   localparam longint PATTERN_DELAY = 2;  // mismatch of slot n counted at edge n + 2
   localparam longint CLIP_DELAY = 4;  // clip of slot n counted at edge n + 4
@@ -59,6 +59,8 @@ package tic_model_pkg;
   localparam int ERR_SYNC_HELD = 3;
   localparam int IRQ_BIT_PATTERN = 4;
   localparam int IRQ_BIT_SWITCH_DONE = 6;
+
+  `include "tic_model_cal.svh"
 
   // ARITHMETIC OF THE SAMPLE PATH
   function automatic int skew_square_of(int skew);
@@ -170,6 +172,7 @@ package tic_model_pkg;
     int       mode;
     bit [2:0] applied;
     bit       landed;
+    bit       loop;
   } commit_rec_t;
 
   // Outcome of a request written at edge k, decided on the state before slot k
@@ -177,6 +180,7 @@ package tic_model_pkg;
     bit apply_ok;
     bit switch_ok;
     bit move_ok;
+    bit capture_ok;
   } write_decision_t;
 
   // Checker result of one slot, applied to the registers at edge slot
@@ -198,6 +202,8 @@ package tic_model_pkg;
     bit clip[M];
     tic_coef_set coef;
     bit unsettled;
+    int gen;
+    bit restart;
   endclass
 
   // EXPECTED PINS AT ONE EDGE
@@ -231,7 +237,7 @@ package tic_model_pkg;
     bit freeze;
     longint settle;
     bit [1:0] mode_reg;
-    bit [3:0] err;
+    bit [5:0] err;
     bit [7:0] irq_status;
     bit [7:0] irq_enable;
     int pattern_mode;
@@ -316,13 +322,100 @@ package tic_model_pkg;
     int view_code[M];
     int view_step[M];
     bit [2:0] view_free;
-    bit [3:0] err_set_next;  // ERR bits set by slot n, at edge n + 1
+    bit [5:0] err_set_next;  // ERR bits set by slot n, at edge n + 1
     bit [7:0] irq_set_next;  // IRQ_STATUS bits set by slot n, at edge n + 1
 
     checker_hit_t checker_hits[$];
     bit [M-1:0] pattern_err_before;  // PATTERN_ERR before the present edge
     bit pattern_irq_next;  // a PATTERN_ERR bit rose, so IRQ_STATUS.PATTERN sets at the next edge
     bit irq_q;  // irq_o, a flop of the enabled status after each edge
+
+    // CALIBRATION PLANE
+    cal_regs_t regs;
+    int gen;  // generation of the last slot taken
+    bit ref_change_next;  // EST_REF changed, the generation advances on the next slot
+    longint epoch;
+    bit loop_commit_pending;
+
+    // Automatic trim event, beside the fields of every event
+    event_kind_e event_kind;
+    int event_group;
+    bit [1:0] event_groups;  // groups of a tracking event
+    int event_passes;  // ACQ_PASSES of the window that requested it
+    int event_ref;  // EST_REF of that window
+
+    // Estimator state, per lane and per group
+    longint live_c[M][3];
+    longint live_p[M];
+    longint live_a[M];
+    longint com_c[M][3];
+    longint com_p[M];
+    longint com_a[M];
+    longint live_count[2];
+    longint com_count[2];
+    bit com_valid[2];
+    longint acc_peak;  // largest C or P seen, in full precision
+
+    // Windows and the schedule behind them
+    tic_tap taps[longint];
+    tic_window window;
+    bit window_open;
+    tic_window windows[$];  // ended, decision or events outstanding
+    write_back_t write_backs[$];
+    tic_window event_window;  // request of the present edge, accepted after the slot
+
+    // Qualification
+    bit [6:0] qual_reasons[2];
+    bit qual_pass[2];
+    int qual_count[2];
+    bit prev_pass[2];
+    longint last_variance[M];
+
+    // Sequencer and learners, per mode's context
+    seq_group_t seq[2][2];
+    learner_t learner[2][M];
+    int frac[2][M];
+    longint acq_estimate[M];
+    int clamp_count;
+
+    // Snapshot
+    longint snap_c[M][3];
+    longint snap_p[M];
+    longint snap_a[M];
+    longint snap_v[M];
+    bit [1:0] snap_valid;
+
+    // Capture buffer
+    bit capture_running;
+    bit capture_done;
+    bit capture_at_sync;
+    bit capture_source;
+    longint capture_arm_slot;  // first slot the capture may start on
+    longint capture_first;  // first stored slot, -1 while waiting for a sync
+    bit [TDATA_W-1:0] capture_data[CAPTURE_FRAMES_MODEL];
+    bit [TUSER_W-1:0] capture_user[CAPTURE_FRAMES_MODEL];
+    longint capture_done_edge;
+
+    // Slot decisions that reach the sequencer one edge later
+    longint land_next;  // landing slot of an automatic event, -1 if none
+    event_kind_e land_next_kind;
+    int land_next_group;
+    bit [1:0] land_next_groups;
+    int land_next_mode;
+    int switch_next;  // outgoing mode of a switch, -1 if none
+    int cal_next;  // mode of a calibration reset taken, -1 if none
+
+    // Records for the tests
+    int stored_writes;
+    int dropped_writes;
+    int decisions;
+    int loop_runs;
+    int tracker_runs;
+    int passes_solved;
+    int auto_accepted;
+    int auto_dropped;
+    longint window_firsts[$];
+    tic_window last_decision;
 
     function new();
       string path;
@@ -402,6 +495,7 @@ package tic_model_pkg;
       err_set_next = 0;
       irq_set_next = 0;
       take_view(0);
+      plane_reset();
       commits.delete();
       slot_commit.delete();
       strobe_slots.delete();
@@ -417,6 +511,7 @@ package tic_model_pkg;
         rec.mode = 0;
         rec.applied = 0;
         rec.landed = 0;
+        rec.loop = 0;
         commits.push_back(rec);
       end
     endfunction
@@ -452,7 +547,8 @@ package tic_model_pkg;
       view_free = 3'(free_count(n));
     endfunction
 
-    function void commit(longint n, string source, bit switched, bit [2:0] applied, bit landed);
+    function void commit(longint n, string source, bit switched, bit [2:0] applied, bit landed,
+                         bit loop = 0);
       int b = -1;
       commit_rec_t rec;
       for (int i = BANK_COUNT - 1; i >= 0; i--) if (bank_free(i, n)) b = i;
@@ -475,6 +571,7 @@ package tic_model_pkg;
       rec.mode = mode;
       rec.applied = applied;
       rec.landed = landed;
+      rec.loop = loop;
       commits.push_back(rec);
       if (verbose)
         $display(
@@ -519,6 +616,7 @@ package tic_model_pkg;
     endfunction
 
     function void take_switch(longint n);
+      switch_next = mode;
       if (event_busy) begin
         if (event_strobed && !event_cal) write_held_pairs(mode);
         else if (!event_strobed) err_set_next[ERR_MOVE_REFUSED] = 1;
@@ -533,6 +631,7 @@ package tic_model_pkg;
 
     function void take_cal_reset(longint n);
       event_busy = 1;
+      event_kind = EVENT_SOFTWARE;
       event_cal = 1;
       event_strobed = 1;
       event_strobe_slot = n;
@@ -544,6 +643,7 @@ package tic_model_pkg;
       end
       work[mode].clear();
       cal_pending = 0;
+      cal_next = mode;
       strobe(n);
       if (event_land_slot > unsettled_until) unsettled_until = event_land_slot;
     endfunction
@@ -553,7 +653,9 @@ package tic_model_pkg;
       event_cal = 0;
       event_strobed = 0;
       event_accept_slot = k;
+      event_kind = EVENT_SOFTWARE;
       view_event_busy = 1;
+      epoch++;
       for (int l = 0; l < M; l++) begin
         event_mask[l] = trim_stage[l] != code[mode][l];
         event_code[l] = trim_stage[l];
@@ -561,6 +663,7 @@ package tic_model_pkg;
           event_skew[l] = clamp_skew(longint'(work[mode].skew[l]) -
               (longint'(trim_stage[l]) - longint'(code[mode][l])) * longint'(step[mode][l]));
           event_esq[l] = skew_square_of(event_skew[l]);
+          learner[mode][l].state = LEARN_IDLE;
         end
       end
     endfunction
@@ -629,10 +732,18 @@ package tic_model_pkg;
         if (!event_cal) write_held_pairs(mode);
         event_busy = 0;
         land_slots.push_back(n);
+        if (!event_cal && event_kind != EVENT_SOFTWARE) begin
+          land_next = n;
+          land_next_kind = event_kind;
+          land_next_group = event_group;
+          land_next_groups = event_groups;
+          land_next_mode = mode;
+        end
       end
       deferrable = 0;
       if (!sync_commit && !landing && !event_busy && !cal_take && free_n == 3 &&
-          ((apply_pending && !apply_at_sync) || (switch_pending && !switch_at_sync))) begin
+          ((apply_pending && !apply_at_sync) || (switch_pending && !switch_at_sync) ||
+           loop_commit_pending)) begin
         deferrable = 1;
         if (switch_pending && !switch_at_sync) begin
           take_switch(n);
@@ -646,11 +757,19 @@ package tic_model_pkg;
       end
       if (sync_commit || landing || deferrable) begin
         source = sync_commit ? "sync" : landing ? "landing" : "deferrable";
-        commit(n, source, switched, applied, landing);
+        commit(n, source, switched, applied, landing, deferrable && loop_commit_pending);
+        if (deferrable) loop_commit_pending = 0;
       end
 
       // calibration reset and trim event strobes
       if (cal_take) take_cal_reset(n);
+
+      // epoch of the working set, generation and restart of the slot
+      if (switched || applied != 0 || landing || cal_take) epoch++;
+      if (switched || cal_take || applied[2] || ref_change_next) begin
+        gen = (gen + 1) % 8;
+        ref_change_next = 0;
+      end
       if (event_busy && !event_strobed && n >= event_accept_slot + MOVE_PREP && free_n >= 2) begin
         for (int l = 0; l < M; l++) if (event_mask[l]) code[mode][l] = event_code[l];
         event_strobed = 1;
@@ -674,6 +793,8 @@ package tic_model_pkg;
       slot.mode = mode;
       slot.coef = bank[cur];
       slot.unsettled = n <= unsettled_until;
+      slot.gen = gen;
+      slot.restart = switched || cal_take;
       for (int p = 0; p < M; p++) begin
         slot.raw[p] = sign_extend(32'(s.in_sample[p]), 12);
         slot.ovr[p] = s.in_ovr[p];
@@ -690,6 +811,7 @@ package tic_model_pkg;
       end
       slots[n] = slot;
       slot_commit[n] = bank[cur].id;
+      capture_input(slot, s.frame_sync);
 
       // test-pattern checker on physical lanes, and clipped channels of a valid slot
       begin
@@ -752,6 +874,7 @@ package tic_model_pkg;
       out.out_slot = n;
       if (!c.valid) begin
         beat[n] = out;
+        take_tap(c, out);
         return;
       end
       k_size = (c.mode != 0) ? M / 2 : M;
@@ -809,6 +932,7 @@ package tic_model_pkg;
       out.tuser[M+1] = disc;
       out.tvalid = 1;
       beat[n] = out;
+      take_tap(c, out);
     endfunction
 
     // REGISTER READ
@@ -819,6 +943,11 @@ package tic_model_pkg;
       data  = 0;
       error = 0;
       known = 1;
+      if (is_cal_address(a)) begin
+        cal_read(a, data, error);
+        if (error) data = 0;
+        return;
+      end
       case (a)
         ADDR_ID: data = {16'h5443, 8'(M), 8'h01};
         ADDR_CTRL: data = {31'b0, freeze};
@@ -834,7 +963,7 @@ package tic_model_pkg;
         ADDR_MODE: data = {30'b0, mode_reg};
         ADDR_APPLY, ADDR_TRIM_MOVE: data = 0;
         ADDR_TRIM_CTRL: data = 32'(settle);
-        ADDR_ERR: data = {28'b0, err};
+        ADDR_ERR: data = {26'b0, err};
         ADDR_IRQ_STATUS: data = {24'b0, irq_status};
         ADDR_IRQ_ENABLE: data = {24'b0, irq_enable};
         ADDR_PATTERN: data = 32'(pattern_mode);
@@ -842,8 +971,7 @@ package tic_model_pkg;
         ADDR_OVR_STATUS: data = 32'(ovr_status);
         default: begin
           if (l >= M || a < 'h0100 || a >= 'h0980 || (a >= 'h0300 && a < 'h0400)) begin
-            if (calibration_register(a)) known = 0;
-            else error = 1;
+            error = 1;
           end else begin
             case (a & 'hFF80)
               BASE_PATTERN_COUNT: data = 32'(pattern_count[l]);
@@ -869,35 +997,25 @@ package tic_model_pkg;
       if (error) data = 0;
     endfunction
 
-    // Registers of the calibration plane whose fields the specification leaves open
-    function bit calibration_register(int a);
-      if (a == ADDR_CAPTURE_CTRL) return 1;
-      if (a >= 'h1000 && a <= 'h1024) return 1;
-      if (a >= 'h1030 && a <= 'h104C) return 1;
-      if (a == 'h1100) return 1;
-      if (a >= 'h2000) return 1;
-      return 0;
-    endfunction
-
     // REGISTER WRITE
     // Response of a write: 0 accepted, 1 PSLVERR, 2 not specified (calibration plane fields)
     function int write_response(bit [15:0] address, bit [31:0] data, bit [3:0] strobes);
       int a = int'(address) & 'hFFFC;
       int l = (a & 'h7F) >> 2;
       if (strobes != 4'hF) return 1;
+      if (is_cal_address(a)) return cal_write_response(a, data);
       case (a)
         ADDR_ID, ADDR_STATUS: return 1;
         ADDR_CTRL, ADDR_MODE: return 32'(data[31:2] != 0);
         ADDR_APPLY: return 32'((data & ~32'h107) != 0);
         ADDR_TRIM_CTRL: return 32'(data[31:3] != 0 || data[2:0] < 1 || data[2:0] > 5);
         ADDR_TRIM_MOVE: return 32'(data[31:1] != 0);
-        ADDR_ERR: return 32'(data[31:4] != 0);
+        ADDR_ERR: return 32'(data[31:6] != 0);
         ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE: return 32'(data[31:8] != 0);
         ADDR_PATTERN: return 32'(data[31:2] != 0 || data[1:0] == 3);
         ADDR_PATTERN_ERR, ADDR_OVR_STATUS: return 32'(M < 32 && (data >> M) != 0);
         default: begin
-          if (l >= M || a < 'h0100 || a >= 'h0980 || (a >= 'h0300 && a < 'h0400))
-            return calibration_register(a) ? 2 : 1;
+          if (l >= M || a < 'h0100 || a >= 'h0980 || (a >= 'h0300 && a < 'h0400)) return 1;
           case (a & 'hFF80)
             BASE_MAP_SINGLE: return 32'((data >> $clog2(M)) != 0 || mode == 0 || switch_pending);
             BASE_MAP_DUAL: return 32'((data >> $clog2(M)) != 0 || mode == 1 || switch_pending);
@@ -919,9 +1037,10 @@ package tic_model_pkg;
     // slot k - 1 counts although a read at edge k does not show it yet. Its effects follow slot k.
     function write_decision_t decide_write(bit [31:0] data);
       write_decision_t decision;
-      decision.apply_ok  = !(apply_pending || (data[2] && (!freeze || event_busy)));
+      decision.apply_ok = !(apply_pending || (data[2] && (!freeze || event_busy)));
       decision.switch_ok = !(switch_pending || !map_is_permutation(int'(data[0])));
-      decision.move_ok   = freeze && !event_busy && !apply_pending;
+      decision.move_ok = freeze && !event_busy && !apply_pending;
+      decision.capture_ok = !capture_running;
       return decision;
     endfunction
 
@@ -930,7 +1049,7 @@ package tic_model_pkg;
     function void clear_register(bit [15:0] address, bit [31:0] data);
       int a = int'(address) & 'hFFFC;
       case (a)
-        ADDR_ERR: err &= ~data[3:0];
+        ADDR_ERR: err &= ~data[5:0];
         ADDR_IRQ_STATUS: irq_status &= ~data[7:0];
         ADDR_PATTERN_ERR, ADDR_OVR_STATUS: begin
           for (int p = 0; p < M; p++)
@@ -969,6 +1088,10 @@ package tic_model_pkg;
       int a = int'(address) & 'hFFFC;
       int l = (a & 'h7F) >> 2;
       if (verbose) $display("[MODEL] slot %0d: write %04h = %08h", last_slot, a, data);
+      if (is_cal_address(a)) begin
+        cal_write(a, data, decision);
+        return;
+      end
       case (a)
         ADDR_CTRL: begin
           freeze = data[0];
@@ -1069,6 +1192,7 @@ package tic_model_pkg;
     function void advance(pin_sample_t s, expect_t x);
       longint e = s.edge_count;
       write_decision_t decision;
+      bit written;
       if (!s.rst_ni) begin
         if (!in_reset) reset_count++;
         seen_reset = 1;
@@ -1083,9 +1207,12 @@ package tic_model_pkg;
       end
       if (e < slot0_edge) return;
 
+      // A write whose response the specification leaves open takes the response seen
       decision = decide_write(s.pwdata);
+      written  = x.complete && s.pwrite && (x.pslverr_known ? !x.pslverr : s.pslverr !== 1'b1);
+      if (written && (int'(s.paddr) & 'hFFFC) == ADDR_SNAPSHOT && s.pwdata[0]) take_snapshot();
       pattern_err_before = pattern_err;
-      if (x.complete && s.pwrite && !x.pslverr) begin
+      if (written) begin
         clear_register(s.paddr, s.pwdata);
         write_staging(s.paddr, s.pwdata);
       end
@@ -1094,12 +1221,998 @@ package tic_model_pkg;
       irq_status |= irq_set_next;
       err_set_next = 0;
       irq_set_next = 0;
+      plane_before_slot(e - slot0_edge);
       process_slot(e - slot0_edge, s);
-      if (x.complete && s.pwrite && !x.pslverr) write_register(s.paddr, s.pwdata, decision);
+      if (written) write_register(s.paddr, s.pwdata, decision);
+      plane_after_slot(e - slot0_edge);
       pattern_irq_next = (pattern_err & ~pattern_err_before) != 0;
 
       pready_next = s.psel && s.penable && !x.pready;
       irq_q = |(irq_status & irq_enable);
+    endfunction
+
+    // CALIBRATION PLANE
+    function void plane_reset();
+      regs = cal_regs_reset();
+      gen = 0;
+      ref_change_next = 0;
+      epoch = 0;
+      loop_commit_pending = 0;
+      event_kind = EVENT_SOFTWARE;
+      event_group = 0;
+      event_passes = 0;
+      event_ref = 0;
+      event_groups = 0;
+      for (int l = 0; l < M; l++) begin
+        for (int lag = 0; lag < 3; lag++) begin
+          live_c[l][lag] = 0;
+          com_c[l][lag]  = 0;
+          snap_c[l][lag] = 0;
+        end
+        live_p[l] = 0;
+        live_a[l] = 0;
+        com_p[l] = 0;
+        com_a[l] = 0;
+        snap_p[l] = 0;
+        snap_a[l] = 0;
+        snap_v[l] = 0;
+        last_variance[l] = 0;
+        acq_estimate[l] = 0;
+      end
+      for (int g = 0; g < 2; g++) begin
+        live_count[g] = 0;
+        com_count[g] = 0;
+        com_valid[g] = 0;
+        qual_reasons[g] = 0;
+        qual_pass[g] = 0;
+        qual_count[g] = 0;
+        prev_pass[g] = 0;
+      end
+      for (int m = 0; m < 2; m++) begin
+        for (int g = 0; g < 2; g++) seq_clear(m, g);
+        for (int l = 0; l < M; l++) begin
+          learner_clear(m, l);
+          frac[m][l] = 0;
+        end
+      end
+      acc_peak = 0;
+      taps.delete();
+      window = null;
+      window_open = 0;
+      windows.delete();
+      write_backs.delete();
+      event_window = null;
+      clamp_count = 0;
+      snap_valid = 0;
+      capture_running = 0;
+      capture_done = 0;
+      capture_at_sync = 0;
+      capture_source = 0;
+      capture_arm_slot = 0;
+      capture_first = -1;
+      capture_done_edge = -1;
+      land_next = -1;
+      switch_next = -1;
+      cal_next = -1;
+      stored_writes = 0;
+      dropped_writes = 0;
+      decisions = 0;
+      loop_runs = 0;
+      tracker_runs = 0;
+      passes_solved = 0;
+      auto_accepted = 0;
+      auto_dropped = 0;
+      window_firsts.delete();
+      last_decision = null;
+    endfunction
+
+    function void seq_clear(int m, int g);
+      seq[m][g].state = SEQ_SETTLE;
+      seq[m][g].phase = PHASE_CLEAR;
+      seq[m][g].clear_after = -1;
+      seq[m][g].settled = 0;
+      seq[m][g].passes = 0;
+      seq[m][g].track_count = 0;
+      seq[m][g].learn_count = 0;
+    endfunction
+
+    function void learner_clear(int m, int l);
+      learner[m][l].state = LEARN_IDLE;
+      learner[m][l].direction = 0;
+      learner[m][l].x0 = 0;
+      learner[m][l].count = 0;
+      learner[m][l].last = 0;
+      learner[m][l].trend = 0;
+      learner[m][l].armed_trend = 0;
+    endfunction
+
+    function int k_of(int m);
+      return (m != 0) ? M / 2 : M;
+    endfunction
+
+    function int groups_of(int m);
+      return (m != 0) ? 2 : 1;
+    endfunction
+
+    function bit is_cal_address(int a);
+      return a == ADDR_CAPTURE_CTRL || a >= 'h1000;
+    endfunction
+
+    // The beat of slot n as the plane and the capture buffer take it
+    function void take_tap(tic_slot c, expect_t out);
+      tic_tap t = new();
+      t.n = c.n;
+      t.valid = out.tvalid;
+      t.disc = out.tuser[M];
+      t.mode = c.mode;
+      t.gen = c.gen;
+      t.restart = c.restart;
+      for (int l = 0; l < M; l++) begin
+        t.z[l] = sign_extend(32'(out.tdata[l*16+:16]), 16);
+        t.clip[l] = out.tuser[l];
+      end
+      taps[c.n] = t;
+      if (capture_running && !capture_source && capture_first >= 0 && c.n >= capture_first &&
+          c.n < capture_first + CAPTURE_FRAMES_MODEL) begin
+        capture_data[int'(c.n-capture_first)] = out.tdata;
+        capture_user[int'(c.n-capture_first)] = out.tuser;
+      end
+    endfunction
+
+    function void capture_input(tic_slot slot, bit sync);
+      int f;
+      if (!capture_running) return;
+      if (capture_first < 0 && slot.n >= capture_arm_slot && (!capture_at_sync || sync))
+        capture_first = slot.n;
+      if (capture_first < 0 || slot.n >= capture_first + CAPTURE_FRAMES_MODEL) return;
+      f = int'(slot.n - capture_first);
+      if (capture_source) begin
+        capture_data[f] = '0;
+        capture_user[f] = '0;
+        for (int l = 0; l < M; l++) begin
+          capture_data[f][l*16+:16] = 16'(16 * slot.sample[l]);
+          capture_user[f][l] = slot.clip[l];
+        end
+      end
+      if (f == int'(CAPTURE_FRAMES_MODEL) - 1) capture_done_edge = slot.n + CAPTURE_DONE_DELAY;
+    endfunction
+
+    function void take_snapshot();
+      for (int l = 0; l < M; l++) begin
+        for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = com_c[l][lag];
+        snap_p[l] = com_p[l];
+        snap_a[l] = com_a[l];
+        snap_v[l] = last_variance[l];
+      end
+      snap_valid = {com_valid[1], com_valid[0]};
+    endfunction
+
+    function void check_accumulator(longint value, string what, int l);
+      if (value > acc_peak) acc_peak = value;
+      if (value >= ACC_LIMIT || value < 0)
+        model_error($sformatf("%s of lane %0d is %0d, outside 48 bits", what, l, value));
+    endfunction
+
+    // Restart: live and committed state of both groups cleared before the slot is used
+    function void restart_clear();
+      for (int l = 0; l < M; l++) begin
+        for (int lag = 0; lag < 3; lag++) begin
+          live_c[l][lag] = 0;
+          com_c[l][lag]  = 0;
+        end
+        live_p[l] = 0;
+        live_a[l] = 0;
+        com_p[l]  = 0;
+        com_a[l]  = 0;
+      end
+      for (int g = 0; g < 2; g++) begin
+        live_count[g] = 0;
+        com_count[g]  = 0;
+        com_valid[g]  = 0;
+        qual_count[g] = 0;
+        prev_pass[g]  = 0;
+      end
+    endfunction
+
+    // Clears of C and the count that the sequencer asks for at a window start
+    function void sequencer_clears(longint first, int m);
+      for (int g = 0; g < groups_of(m); g++) begin
+        if (seq[m][g].state == SEQ_SETTLE || seq[m][g].phase != PHASE_CLEAR) continue;
+        if (first <= seq[m][g].clear_after) continue;
+        for (int c = 0; c < k_of(m); c++) begin
+          int l = g * k_of(m) + c;
+          for (int lag = 0; lag < 3; lag++) begin
+            live_c[l][lag] = 0;
+            com_c[l][lag]  = 0;
+          end
+        end
+        live_count[g] = 0;
+        com_count[g] = 0;
+        seq[m][g].phase = PHASE_COLLECT;
+        if (verbose)
+          $display("[MODEL] slot %0d: C of group %0d cleared for a pass or tracking", first, g);
+      end
+    endfunction
+
+    // Slot n taken into the plane at edge n + 16
+    function void tap_slot(longint n);
+      tic_tap t = taps[n];
+      tic_tap prev = taps.exists(n - 1) ? taps[n-1] : null;
+      tic_tap next = taps[n+1];
+      int k_size = k_of(t.mode);
+      bit start = 0;
+
+      // windows
+      if (t.restart) begin
+        restart_clear();
+        start = 1;
+      end else if (!window_open || n == window.last + 1) start = 1;
+      if (start) begin
+        window = new(n, regs);
+        window.mode = t.mode;
+        window_open = 1;
+        window_firsts.push_back(n);
+        sequencer_clears(n, t.mode);
+      end
+
+      // sample terms, window sums and the estimators
+      for (int g = 0; g < groups_of(t.mode); g++) begin
+        bit clipped = 0;
+        bit clip_near = 0;
+        bit eligible;
+        bit block = seq[t.mode][g].state == SEQ_ACQUIRE && !window.cfg.recursive;
+        int k = window.cfg.beta_k;
+        longint u[M][3];
+        for (int c = 0; c < k_size; c++) begin
+          int l = g * k_size + c;
+          longint z = longint'(t.z[l]);
+          longint q = z * z;
+          for (int lag = 1; lag <= 3; lag++) begin
+            longint other;
+            if (c >= lag) other = longint'(t.z[l-lag]);
+            else other = (prev == null) ? 0 : longint'(prev.z[g*k_size+c-lag+k_size]);
+            u[c][lag-1] = (z - other) * (z - other);
+          end
+          window.sum_c1[g] += u[c][0];
+          window.sum_c2[g] += u[c][1];
+          window.sum_p[g] += q;
+          window.sum_z[l] += z;
+          window.sum_zz[l] += q;
+          if (t.clip[l]) clipped = 1;
+          if (t.clip[l] || next.clip[l] || (prev != null && prev.clip[l])) clip_near = 1;
+        end
+        if (clipped) window.clips[g]++;
+        eligible = t.valid && !t.disc && n - window.first >= BLANK_SLOTS && !clip_near;
+        if (!eligible) continue;
+        window.eligible[g]++;
+        for (int c = 0; c < k_size; c++) begin
+          int l = g * k_size + c;
+          longint z = longint'(t.z[l]);
+          live_p[l] = recursion_unsigned(live_p[l], z * z, k);
+          live_a[l] = recursion_signed(live_a[l], z, k);
+          check_accumulator(live_p[l], "P", l);
+          for (int lag = 0; lag < 3; lag++) begin
+            if (!block) live_c[l][lag] = recursion_unsigned(live_c[l][lag], u[c][lag], k);
+            else if (live_count[g] < (64'sd1 <<< window.cfg.block_log2))
+              live_c[l][lag] += u[c][lag];
+            check_accumulator(live_c[l][lag], $sformatf("C_%0d", lag + 1), l);
+          end
+        end
+        if (live_count[g] < ELIGIBLE_MAX) live_count[g]++;
+      end
+
+      if (n == window.last) begin
+        window.gen   = t.gen;
+        window.ended = 1;
+        windows.push_back(window);
+      end
+      if (taps.exists(n - 2)) taps.delete(n - 2);
+    endfunction
+
+    // Decision at edge E + 48: qualification, commit or restore, loops, solver and tracker
+    function void decide_window(tic_window w);
+      int k_size = k_of(w.mode);
+      bit present = w.gen == gen;
+      bit run = w.cfg.enable && !freeze && present;
+      decisions++;
+      last_decision = w;
+      for (int g = 0; g < groups_of(w.mode); g++) begin
+        w.reasons[g] = qualify(w, g, k_size);
+        w.passed[g] = w.reasons[g] == 0;
+        w.decided[g] = 1;
+        qual_reasons[g] = w.reasons[g];
+        qual_pass[g] = w.passed[g];
+        if (w.passed[g] && qual_count[g] < COUNT_MAX) qual_count[g]++;
+        if (!w.passed[g] && prev_pass[g]) irq_status[IRQ_BIT_QUAL_LOSS0+g] = 1;
+        prev_pass[g] = w.passed[g];
+        for (int c = 0; c < k_size; c++) begin
+          int l = g * k_size + c;
+          last_variance[l] = w.variance[l];
+          for (int lag = 0; lag < 3; lag++) begin
+            if (w.passed[g]) com_c[l][lag] = live_c[l][lag];
+            else live_c[l][lag] = com_c[l][lag];
+          end
+          if (w.passed[g]) begin
+            com_p[l] = live_p[l];
+            com_a[l] = live_a[l];
+          end else begin
+            live_p[l] = com_p[l];
+            live_a[l] = com_a[l];
+          end
+        end
+        if (w.passed[g]) begin
+          com_count[g] = live_count[g];
+          com_valid[g] = 1;
+        end else live_count[g] = com_count[g];
+        if (verbose)
+          $display(
+              "[MODEL] window %0d..%0d group %0d: reasons %b, count %0d, SC1 %0d SC2 %0d SP %0d clips %0d",
+              w.first,
+              w.last,
+              g,
+              w.reasons[g],
+              com_count[g],
+              w.sum_c1[g],
+              w.sum_c2[g],
+              w.sum_p[g],
+              w.clips[g]
+          );
+      end
+
+      w.read_epoch = epoch;
+      for (int g = 0; g < groups_of(w.mode); g++) begin
+        w.loops_ran[g] = w.passed[g] && run && com_valid[g];
+        if (w.loops_ran[g]) begin
+          loop_runs++;
+          offset_gain_loops(w, g);
+        end
+      end
+      if (!w.cfg.enable || freeze) return;
+
+      // sequence of the window's mode
+      for (int g = 0; g < groups_of(w.mode); g++) begin
+        case (seq[w.mode][g].state)
+          SEQ_SETTLE: begin
+            if (w.loops_ran[g]) begin
+              seq[w.mode][g].settled++;
+              if (seq[w.mode][g].settled >= w.cfg.acq_settled) begin
+                seq[w.mode][g].state = SEQ_ACQUIRE;
+                seq[w.mode][g].phase = PHASE_CLEAR;
+                seq[w.mode][g].clear_after = -1;
+                seq[w.mode][g].passes = 0;
+              end
+            end
+          end
+          SEQ_ACQUIRE: begin
+            if (seq[w.mode][g].phase == PHASE_COLLECT && w.passed[g] &&
+                com_count[g] >= (64'sd1 <<< w.cfg.block_log2)) begin
+              if (!present || !solve_pass(w, g)) begin
+                seq[w.mode][g].phase = PHASE_CLEAR;
+                seq[w.mode][g].clear_after = -1;
+              end
+            end
+          end
+          default: begin
+            if (w.loops_ran[g] && com_count[g] >= (64'sd1 <<< (w.cfg.beta_k + 2)))
+              track_update(w, g);
+          end
+        endcase
+      end
+    endfunction
+
+    // Offset and gain loops of one group, written back from E + 160
+    function void offset_gain_loops(tic_window w, int g);
+      int k_size = k_of(w.mode);
+      int kappa = $clog2(k_size);
+      longint sum_a = 0;
+      longint sum_p = 0;
+      longint sum_o = 0;
+      longint sum_g = 0;
+      longint mean_p;
+      int lead;
+      int h;
+      for (int c = 0; c < k_size; c++) begin
+        int l = g * k_size + c;
+        sum_a += com_a[l];
+        sum_p += com_p[l];
+        sum_o += longint'(work[mode].offset[l]);
+        sum_g += longint'(work[mode].gain[l]);
+      end
+      mean_p = sum_p >> kappa;
+      lead   = -1;
+      for (int i = 63; i >= 0; i--)
+      if (mean_p[i]) begin
+        lead = i;
+        break;
+      end
+      h = lead + w.cfg.gain_shift - 33;
+      for (int c = 0; c < k_size; c++) begin
+        int l = g * k_size + c;
+        longint deviation = com_a[l] - (sum_a >>> kappa);
+        longint step_o = (deviation >>> w.cfg.offset_shift) - (sum_o <<< (12 - kappa));
+        longint offset_next = clamp_long(
+            longint'(work[mode].offset[l]) + rne16(step_o), -2048, 2047
+        );
+        longint gain_next = longint'(work[mode].gain[l]);
+        if (mean_p != 0) begin
+          longint f = com_p[l] - mean_p;
+          longint q = (h >= 0) ? (f >>> h) : (f <<< (-h));
+          longint step_g = clamp_long(
+              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 33), 64'sd1 <<< 33
+          );
+          gain_next = clamp_long(gain_next + rne16(step_g), -32768, 32767);
+        end
+        schedule_write(w, w.last + WRITE_EDGE + longint'(l), l, 0, int'(offset_next), 0);
+        schedule_write(w, w.last + WRITE_EDGE + longint'(M) + longint'(l), l, 1, int'(gain_next),
+                       0);
+      end
+    endfunction
+
+    function void schedule_write(tic_window w, longint at, int l, int field, int value,
+                                 int fraction);
+      write_back_t wb;
+      wb.edge_count = at;
+      wb.lane = l;
+      wb.field = field;
+      wb.value = value;
+      wb.frac = fraction;
+      wb.mode = w.mode;
+      wb.epoch = w.read_epoch;
+      write_backs.push_back(wb);
+    endfunction
+
+    // Acquisition pass of one group: solve and split at the read point
+    function bit solve_pass(tic_window w, int g);
+      int k_size = k_of(w.mode);
+      int ref_channel = w.cfg.est_ref % k_size;
+      longint c1[];
+      longint estimate[];
+      longint noise;
+      int clamps;
+      c1 = new[k_size];
+      for (int c = 0; c < k_size; c++) c1[c] = com_c[g*k_size+c][0];
+      noise = 2 * w.cfg.sigma2 * (w.cfg.recursive ? 64'sd65536 : (64'sd1 <<< w.cfg.block_log2));
+      if (!solve_group(c1, k_size, ref_channel, noise, estimate, clamps)) begin
+        if (verbose) $display("[MODEL] window %0d: group %0d pass has B = 0", w.last, g);
+        w.solve_clamps[g] = clamps;
+        return 0;
+      end
+      passes_solved++;
+      w.solved[g] = 1;
+      w.solve_clamps[g] = clamps;
+      for (int c = 0; c < k_size; c++) begin
+        int l = g * k_size + c;
+        longint t = longint'(work[mode].skew[l]) + estimate[c];
+        longint step_size = longint'(step[mode][l]);
+        longint moved = sign_of(t) * (((t < 0 ? -t : t) + step_size / 2) / step_size);
+        longint code_next = longint'(code[mode][l]) + moved;
+        longint held;
+        w.solve_estimate[l] = estimate[c];
+        w.solve_code[l] = code[mode][l];
+        w.solve_skew[l] = work[mode].skew[l];
+        if (c == ref_channel) continue;
+        if (code_next < 0 || code_next > 127) begin
+          w.solve_rail[g] = 1;
+          w.solve_range[g] = 1;
+          code_next = clamp_long(code_next, 0, 127);
+        end
+        held = t - (code_next - longint'(code[mode][l])) * step_size;
+        if (held > longint'(SKEW_LIMIT) || held < -longint'(SKEW_LIMIT)) w.solve_range[g] = 1;
+        w.solve_code[l] = int'(code_next);
+        w.solve_skew[l] = clamp_skew(held);
+      end
+      if (verbose) $display("[MODEL] window %0d: group %0d pass solved", w.last, g);
+      return 1;
+    endfunction
+
+    // Tracker update of one group, and the step learners at its read point
+    function void track_update(tic_window w, int g);
+      int k_size = k_of(w.mode);
+      int ref_lane = g * k_size + w.cfg.est_ref % k_size;
+      longint c[3][];
+      longint p[];
+      int skew[];
+      int fraction[];
+      int skew_next[];
+      int frac_next[];
+      int shift;
+      int count = seq[w.mode][g].track_count;
+      int log_count = 0;
+      while ((count + 1) >> (log_count + 1) != 0) log_count++;
+      shift = w.cfg.track_init + log_count;
+      if (shift > w.cfg.track_floor) shift = w.cfg.track_floor;
+      for (int lag = 0; lag < 3; lag++) c[lag] = new[k_size];
+      p = new[k_size];
+      skew = new[k_size];
+      fraction = new[k_size];
+      for (int ch = 0; ch < k_size; ch++) begin
+        int l = g * k_size + ch;
+        for (int lag = 0; lag < 3; lag++) c[lag][ch] = com_c[l][lag];
+        p[ch] = com_p[l];
+        skew[ch] = work[mode].skew[l];
+        fraction[ch] = frac[mode][l];
+      end
+      if (!track_group(
+              c,
+              p,
+              k_size,
+              w.cfg.weight[w.mode],
+              w.cfg.filter[w.mode],
+              shift,
+              skew,
+              fraction,
+              skew_next,
+              frac_next
+          ))
+        return;
+      tracker_runs++;
+      w.tracker_ran[g] = 1;
+      for (int ch = 0; ch < k_size; ch++) begin
+        int l = g * k_size + ch;
+        schedule_write(w, w.last + WRITE_EDGE + 2 * longint'(M) + longint'(l), l, 2, skew_next[ch],
+                       frac_next[ch]);
+      end
+      if (seq[w.mode][g].track_count < COUNT_MAX) seq[w.mode][g].track_count++;
+
+      // step learning on d(m) - d(ref) at the read point
+      for (int ch = 0; ch < k_size; ch++) begin
+        int l = g * k_size + ch;
+        longint v = longint'(work[mode].skew[l]) - longint'(work[mode].skew[ref_lane]);
+        if (learner[mode][l].state != LEARN_COUNTING) continue;
+        learner[mode][l].count++;
+        if (learner[mode][l].count >= w.cfg.learn_period) begin
+          longint observed = v - learner[mode][l].x0 - learner[mode][l].armed_trend;
+          longint next = longint'(step[mode][l]) -
+              longint'(learner[mode][l].direction) * (observed >>> w.cfg.learn_shift);
+          step[mode][l] = int'(clamp_long(next, longint'(STEP_LOWEST), longint'(LEARN_STEP_MAX)));
+          learner[mode][l].state = LEARN_IDLE;
+          if (verbose)
+            $display(
+                "[MODEL] window %0d: lane %0d learned step %0d (observed %0d)",
+                w.last,
+                l,
+                step[mode][l],
+                observed
+            );
+        end
+      end
+      seq[w.mode][g].learn_count++;
+      if (seq[w.mode][g].learn_count >= w.cfg.learn_period) begin
+        seq[w.mode][g].learn_count = 0;
+        for (int ch = 0; ch < k_size; ch++) begin
+          int l = g * k_size + ch;
+          longint v = longint'(work[mode].skew[l]) - longint'(work[mode].skew[ref_lane]);
+          learner[mode][l].trend = v - learner[mode][l].last;
+          learner[mode][l].last  = v;
+        end
+      end
+    endfunction
+
+    // Write-back through the working-set port, stored at edge t. FREEZE as it stands after edge
+    // t - 1 stops it, so a write-back already scheduled is lost when freeze comes on.
+    function void write_back(write_back_t wb);
+      if (wb.epoch != epoch || wb.mode != mode || freeze) begin
+        dropped_writes++;
+        return;
+      end
+      stored_writes++;
+      case (wb.field)
+        0: work[mode].offset[wb.lane] = wb.value;
+        1: work[mode].gain[wb.lane] = wb.value;
+        default: begin
+          work[mode].skew[wb.lane] = wb.value;
+          work[mode].esq[wb.lane]  = skew_square_of(wb.value);
+          frac[mode][wb.lane]      = wb.frac;
+        end
+      endcase
+    endfunction
+
+    // Event request at edge E + CAL_EVENT, on the state after the previous slot
+    function void event_request(tic_window w);
+      int k_size = k_of(w.mode);
+      for (int g = 0; g < groups_of(w.mode); g++) begin
+        clamp_count = (clamp_count + w.solve_clamps[g] > COUNT_MAX) ? COUNT_MAX :
+            clamp_count + w.solve_clamps[g];
+        if (!w.solved[g]) continue;
+        for (int c = 0; c < k_size; c++) acq_estimate[g*k_size+c] = w.solve_estimate[g*k_size+c];
+        if (w.solve_range[g]) irq_status[IRQ_BIT_EST_RANGE] = 1;
+        if (w.solve_rail[g]) irq_status[IRQ_BIT_TRIM_RAIL] = 1;
+      end
+      if (w.solved[0]) begin
+        w.request_acquire = 1;
+        w.request_group   = 0;
+        if (w.solved[1]) repeat_pass(w.mode, 1);
+      end else if (w.solved[1]) begin
+        w.request_acquire = 1;
+        w.request_group   = 1;
+      end else w.request_track = w.tracker_ran[0] || w.tracker_ran[1];
+      w.accept_ok = !freeze && w.cfg.enable && !event_busy && !apply_pending && !cal_pending &&
+          w.gen == gen;
+      event_window = w;
+
+      // The loop commit requested at edge k is first considered for slot k itself
+      if (w.loops_ran[0] || w.loops_ran[1]) loop_commit_pending = 1;
+    endfunction
+
+    function void repeat_pass(int m, int g);
+      if (seq[m][g].state != SEQ_ACQUIRE) return;
+      seq[m][g].phase = PHASE_CLEAR;
+      seq[m][g].clear_after = -1;
+    endfunction
+
+    // Acceptance of the request of edge k. The event is busy for slot k already, so no
+    // deferrable commit is taken on that slot.
+    function void event_accept(longint k);
+      tic_window w = event_window;
+      int k_size = k_of(w.mode);
+      bit mask[M];
+      int codes[M];
+      int skews[M];
+      event_window = null;
+      foreach (mask[l]) begin
+        mask[l]  = 0;
+        codes[l] = code[mode][l];
+        skews[l] = 0;
+      end
+      if (w.request_acquire) begin
+        int g = w.request_group;
+        for (int c = 0; c < k_size; c++) begin
+          int l = g * k_size + c;
+          if (c == w.cfg.est_ref % k_size) continue;
+          mask[l]  = 1;
+          codes[l] = w.solve_code[l];
+          skews[l] = w.solve_skew[l];
+        end
+        if (!w.accept_ok) begin
+          repeat_pass(w.mode, g);
+          drop_auto(k, "acquisition");
+          return;
+        end
+        seq[w.mode][g].phase = PHASE_LANDING;
+        accept_auto(k, w, EVENT_ACQUIRE, mask, codes, skews);
+      end else if (w.request_track) begin
+        bit any = 0;
+        for (int g = 0; g < groups_of(w.mode); g++) begin
+          if (!w.tracker_ran[g]) continue;
+          for (int c = 0; c < k_size; c++) begin
+            int l = g * k_size + c;
+            int d = work[mode].skew[l];
+            int direction = (d > 0) ? 1 : -1;
+            if (c == w.cfg.est_ref % k_size) continue;
+            if (d <= w.cfg.threshold && d >= -w.cfg.threshold) continue;
+            if (code[mode][l] + direction > 127 || code[mode][l] + direction < 0) begin
+              irq_status[IRQ_BIT_TRIM_RAIL] = 1;
+              continue;
+            end
+            mask[l] = 1;
+            any = 1;
+            codes[l] = code[mode][l] + direction;
+            skews[l] = clamp_skew(longint'(d) - longint'(direction) * longint'(step[mode][l]));
+          end
+        end
+        if (!any) return;
+        if (!w.accept_ok) begin
+          drop_auto(k, "tracking");
+          return;
+        end
+        accept_auto(k, w, EVENT_TRACK, mask, codes, skews);
+      end
+    endfunction
+
+    function void drop_auto(longint k, string what);
+      err[ERR_AUTO_DROPPED] = 1;
+      auto_dropped++;
+      if (verbose) $display("[MODEL] slot %0d: %s event dropped", k, what);
+    endfunction
+
+    function void accept_auto(longint k, tic_window w, event_kind_e kind, bit mask[M], int codes[M],
+                              int skews[M]);
+      event_busy = 1;
+      event_cal = 0;
+      event_strobed = 0;
+      event_accept_slot = k;
+      event_kind = kind;
+      event_group = w.request_group;
+      view_event_busy = 1;
+      epoch++;
+      auto_accepted++;
+      for (int l = 0; l < M; l++) begin
+        event_mask[l] = mask[l];
+        event_code[l] = codes[l];
+        if (!mask[l]) continue;
+        event_skew[l] = skews[l];
+        event_esq[l]  = skew_square_of(skews[l]);
+        if (learner[mode][l].state != LEARN_IDLE) learner[mode][l].state = LEARN_IDLE;
+        else if (kind == EVENT_TRACK) begin
+          longint trend = learner[mode][l].trend;
+          if ((trend < 0 ? -trend : trend) <= longint'(step[mode][l]) >>> 3) begin
+            learner[mode][l].state = LEARN_ARMED;
+            learner[mode][l].direction = codes[l] - code[mode][l];
+            learner[mode][l].armed_trend = trend;
+          end
+        end
+      end
+      event_passes = w.cfg.acq_passes;
+      event_ref = w.cfg.est_ref;
+      event_groups = {w.tracker_ran[1], w.tracker_ran[0]};
+      if (verbose)
+        $display(
+            "[MODEL] slot %0d: %s event accepted",
+            k,
+            kind == EVENT_ACQUIRE ? "acquisition" : "tracking"
+        );
+    endfunction
+
+    // Decisions of slot t - 1 that reach the sequencer at edge t
+    function void slot_followups(longint t);
+      if (land_next >= 0) begin
+        int m = land_next_mode;
+        if (land_next_kind == EVENT_ACQUIRE) begin
+          int g = land_next_group;
+          if (seq[m][g].state == SEQ_ACQUIRE && seq[m][g].phase == PHASE_LANDING) begin
+            seq[m][g].passes++;
+            seq[m][g].phase = PHASE_CLEAR;
+            seq[m][g].clear_after = land_next;
+            if (seq[m][g].passes >= event_passes) begin
+              seq[m][g].state = SEQ_TRACK;
+              seq[m][g].track_count = 0;
+              seq[m][g].learn_count = 0;
+              for (int c = 0; c < k_of(m); c++) learner_clear(m, g * k_of(m) + c);
+              irq_status[IRQ_BIT_ACQ_DONE] = 1;
+            end
+          end
+        end else begin
+          // C of a tracked group is stale after a step, so it restarts at the next window
+          for (int g = 0; g < groups_of(m); g++)
+          if (land_next_groups[g] && seq[m][g].state == SEQ_TRACK) begin
+            seq[m][g].phase = PHASE_CLEAR;
+            seq[m][g].clear_after = land_next;
+          end
+          for (int l = 0; l < M; l++) begin
+            int ref_lane = (l / k_of(m)) * k_of(m) + event_ref % k_of(m);
+            if (learner[m][l].state != LEARN_ARMED) continue;
+            learner[m][l].state = LEARN_COUNTING;
+            learner[m][l].count = 0;
+            learner[m][l].x0 = longint'(work[m].skew[l]) - longint'(work[m].skew[ref_lane]);
+          end
+        end
+        land_next = -1;
+      end
+      if (switch_next >= 0) begin
+        for (int g = 0; g < 2; g++)
+        if (seq[switch_next][g].state == SEQ_ACQUIRE && seq[switch_next][g].phase == PHASE_LANDING)
+          repeat_pass(switch_next, g);
+        for (int m = 0; m < 2; m++) for (int l = 0; l < M; l++) learner[m][l].state = LEARN_IDLE;
+        switch_next = -1;
+      end
+      if (cal_next >= 0) begin
+        for (int g = 0; g < 2; g++) seq_clear(cal_next, g);
+        for (int l = 0; l < M; l++) begin
+          learner_clear(cal_next, l);
+          frac[cal_next][l] = 0;
+        end
+        cal_next = -1;
+      end
+      if (capture_running && capture_done_edge == t) begin
+        capture_running = 0;
+        capture_done = 1;
+        irq_status[IRQ_BIT_CAPTURE_DONE] = 1;
+      end
+    endfunction
+
+    // Plane work at edge t before slot t is decided
+    function void plane_before_slot(longint t);
+      slot_followups(t);
+      foreach (windows[i]) begin
+        if (windows[i].last + DECIDE_EDGE == t) decide_window(windows[i]);
+      end
+      for (int i = 0; i < write_backs.size(); i++) begin
+        if (write_backs[i].edge_count > t) continue;
+        write_back(write_backs[i]);
+        write_backs.delete(i);
+        i--;
+      end
+      while (windows.size() > 0 && windows[0].last + EVENT_EDGE <= t) begin
+        if (windows[0].last + EVENT_EDGE == t) event_request(windows[0]);
+        void'(windows.pop_front());
+      end
+    endfunction
+
+    // Plane work at edge t after slot t and the register writes of edge t
+    function void plane_after_slot(longint t);
+      if (event_window != null) event_accept(t);
+      if (taps.exists(t - TAP_DELAY) && taps.exists(t - TAP_DELAY + 1)) tap_slot(t - TAP_DELAY);
+    endfunction
+
+    // CALIBRATION REGISTERS
+    function int cal_write_response(int a, bit [31:0] data);
+      int l = (a & 'hFF) >> 2;
+      case (a)
+        ADDR_CAPTURE_CTRL: begin
+          if ((data & ~32'h107) != 0) return 1;
+          return data[8] ? 2 : 0;
+        end
+        ADDR_EST_CTRL:
+        return 32'((data & ~32'h011F_1F3F) != 0 || data[5:1] < 4 || data[5:1] > 20 ||
+                   data[12:8] < 4 || data[12:8] > 16 || int'(data[20:16]) >= M);
+        ADDR_EST_WINDOW: return 32'(data[31:5] != 0 || data[4:0] < 8 || data[4:0] > 16);
+        ADDR_EST_SIGMA2, ADDR_QUAL_POWER: return 0;
+        ADDR_QUAL_BW_LO, ADDR_QUAL_BW_HI, ADDR_QUAL_LAG, ADDR_QUAL_CLIP, ADDR_QUAL_VAR,
+            ADDR_QUAL_SPREAD:
+        return 32'(data[31:16] != 0);
+        ADDR_TRACK_GAIN: return 32'((data & ~32'h1F1F) != 0 || data[12:8] < data[4:0]);
+        ADDR_OG_GAIN: return 32'((data & ~32'h0F0F) != 0);
+        ADDR_ACQ_PASSES: return 32'(data[31:4] != 0 || data[3:0] == 0);
+        ADDR_ACQ_SETTLED, ADDR_LEARN_SHIFT:
+        return 32'((data >> ((a == ADDR_ACQ_SETTLED) ? 8 : 4)) != 0);
+        ADDR_TRIM_THRESHOLD: return 32'(data[31:16] != 0 || data < 1048 || data > SKEW_LIMIT);
+        ADDR_LEARN_PERIOD: return 32'(data[31:8] != 0 || data[7:0] == 0);
+        ADDR_SNAPSHOT: begin
+          if ((data & ~32'h7) != 0) return 1;
+          return (data[2:1] != 0) ? 2 : 0;
+        end
+        default: begin
+          if ((a >= BASE_WEIGHT_SINGLE && a < BASE_WEIGHT_SINGLE + 24) ||
+              (a >= BASE_WEIGHT_DUAL && a < BASE_WEIGHT_DUAL + 24) ||
+              (a >= BASE_FILTER_SINGLE && a < BASE_FILTER_SINGLE + 12) ||
+              (a >= BASE_FILTER_DUAL && a < BASE_FILTER_DUAL + 12))
+            return 32'(int'(data) != sign_extend(data, 16));
+          return 1;
+        end
+      endcase
+    endfunction
+
+    function void cal_write(int a, bit [31:0] data, write_decision_t decision);
+      case (a)
+        ADDR_CAPTURE_CTRL: begin
+          if (!decision.capture_ok) begin
+            err[ERR_CAPTURE_REFUSED] = 1;
+            return;
+          end
+          capture_at_sync = data[1];
+          capture_source  = data[2];
+          if (data[0]) begin
+            capture_running = 1;
+            capture_done = 0;
+            capture_first = -1;
+            capture_arm_slot = last_slot + 1;
+            capture_done_edge = -1;
+          end
+        end
+        ADDR_EST_CTRL: begin
+          if (int'(data[20:16]) != regs.est_ref) ref_change_next = 1;
+          regs.recursive = data[0];
+          regs.beta_k = int'(data[5:1]);
+          regs.block_log2 = int'(data[12:8]);
+          regs.est_ref = int'(data[20:16]);
+          regs.enable = data[24];
+        end
+        ADDR_EST_WINDOW: regs.window_log2 = int'(data[4:0]);
+        ADDR_EST_SIGMA2: regs.sigma2 = longint'(data);
+        ADDR_QUAL_BW_LO: regs.bw_lo = longint'(data);
+        ADDR_QUAL_BW_HI: regs.bw_hi = longint'(data);
+        ADDR_QUAL_LAG: regs.lag = longint'(data);
+        ADDR_QUAL_POWER: regs.power = longint'(data);
+        ADDR_QUAL_CLIP: regs.clip = longint'(data);
+        ADDR_QUAL_VAR: regs.var_min = longint'(data);
+        ADDR_QUAL_SPREAD: regs.spread = longint'(data);
+        ADDR_TRACK_GAIN: begin
+          regs.track_init  = int'(data[4:0]);
+          regs.track_floor = int'(data[12:8]);
+        end
+        ADDR_OG_GAIN: begin
+          regs.offset_shift = int'(data[3:0]);
+          regs.gain_shift   = int'(data[11:8]);
+        end
+        ADDR_ACQ_PASSES: regs.acq_passes = int'(data[3:0]);
+        ADDR_ACQ_SETTLED: regs.acq_settled = int'(data[7:0]);
+        ADDR_TRIM_THRESHOLD: regs.threshold = int'(data[15:0]);
+        ADDR_LEARN_PERIOD: regs.learn_period = int'(data[7:0]);
+        ADDR_LEARN_SHIFT: regs.learn_shift = int'(data[3:0]);
+        default: begin
+          int i = (a & 'h1F) >> 2;
+          int value = sign_extend(data, 16);
+          if (a >= BASE_WEIGHT_SINGLE && a < BASE_WEIGHT_SINGLE + 24) regs.weight[0][i] = value;
+          else if (a >= BASE_WEIGHT_DUAL && a < BASE_WEIGHT_DUAL + 24) regs.weight[1][i] = value;
+          else if (a >= BASE_FILTER_SINGLE && a < BASE_FILTER_SINGLE + 12)
+            regs.filter[0][(a-BASE_FILTER_SINGLE)>>2] = value;
+          else if (a >= BASE_FILTER_DUAL && a < BASE_FILTER_DUAL + 12)
+            regs.filter[1][(a-BASE_FILTER_DUAL)>>2] = value;
+        end
+      endcase
+    endfunction
+
+    function longint snap_value(int q, int l);
+      case (q)
+        0, 1, 2: return snap_c[l][q];
+        3: return snap_p[l];
+        4: return snap_a[l];
+        default: return snap_v[l];
+      endcase
+    endfunction
+
+    function void cal_read(int a, output bit [31:0] data, output bit error);
+      data  = 0;
+      error = 0;
+      case (a)
+        ADDR_CAPTURE_CTRL:
+        data = {23'b0, capture_done, 5'b0, capture_source, capture_at_sync, capture_running};
+        ADDR_EST_CTRL:
+        data = {
+          7'b0,
+          regs.enable,
+          3'b0,
+          5'(regs.est_ref),
+          3'b0,
+          5'(regs.block_log2),
+          2'b0,
+          5'(regs.beta_k),
+          regs.recursive
+        };
+        ADDR_EST_WINDOW: data = 32'(regs.window_log2);
+        ADDR_EST_SIGMA2: data = 32'(regs.sigma2);
+        ADDR_QUAL_BW_LO: data = 32'(regs.bw_lo);
+        ADDR_QUAL_BW_HI: data = 32'(regs.bw_hi);
+        ADDR_QUAL_LAG: data = 32'(regs.lag);
+        ADDR_QUAL_POWER: data = 32'(regs.power);
+        ADDR_QUAL_CLIP: data = 32'(regs.clip);
+        ADDR_QUAL_VAR: data = 32'(regs.var_min);
+        ADDR_QUAL_SPREAD: data = 32'(regs.spread);
+        ADDR_QUAL_STATUS:
+        data = {16'b0, qual_pass[1], qual_reasons[1], qual_pass[0], qual_reasons[0]};
+        ADDR_QUAL_COUNT: data = {16'(qual_count[1]), 16'(qual_count[0])};
+        ADDR_TRACK_GAIN: data = {19'b0, 5'(regs.track_floor), 3'b0, 5'(regs.track_init)};
+        ADDR_OG_GAIN: data = {20'b0, 4'(regs.gain_shift), 4'b0, 4'(regs.offset_shift)};
+        ADDR_ACQ_PASSES: data = 32'(regs.acq_passes);
+        ADDR_ACQ_SETTLED: data = 32'(regs.acq_settled);
+        ADDR_TRIM_THRESHOLD: data = 32'(regs.threshold);
+        ADDR_LEARN_PERIOD: data = 32'(regs.learn_period);
+        ADDR_LEARN_SHIFT: data = 32'(regs.learn_shift);
+        ADDR_EST_STATUS: begin
+          int m = view_mode;
+          data[1:0] = 2'(seq[m][0].state);
+          data[7:4] = 4'(seq[m][0].passes);
+          if (m != 0) begin
+            data[3:2]  = 2'(seq[m][1].state);
+            data[11:8] = 4'(seq[m][1].passes);
+          end
+          data[13:12] = {com_valid[1], com_valid[0]};
+          data[31:16] = 16'(clamp_count);
+        end
+        ADDR_SNAPSHOT: data = {29'b0, snap_valid, 1'b0};
+        default: begin
+          if (a >= BASE_ACQ_EST && a < BASE_ACQ_EST + 4 * M)
+            data = 32'(acq_estimate[(a-BASE_ACQ_EST)>>2]);
+          else if ((a >= BASE_WEIGHT_SINGLE && a < BASE_WEIGHT_SINGLE + 24) ||
+                   (a >= BASE_WEIGHT_DUAL && a < BASE_WEIGHT_DUAL + 24))
+            data = 32'(regs.weight[(a>=BASE_WEIGHT_DUAL)?1 : 0][(a&'h1F)>>2]);
+          else if (a >= BASE_FILTER_SINGLE && a < BASE_FILTER_SINGLE + 12)
+            data = 32'(regs.filter[0][(a-BASE_FILTER_SINGLE)>>2]);
+          else if (a >= BASE_FILTER_DUAL && a < BASE_FILTER_DUAL + 12)
+            data = 32'(regs.filter[1][(a-BASE_FILTER_DUAL)>>2]);
+          else if (a >= BASE_SNAP && a < BASE_SNAP + 6 * 'h200) begin
+            int q = (a - BASE_SNAP) >> 9;
+            int l = ((a - BASE_SNAP) & 'h1FF) >> 4;
+            int w = (a >> 2) & 3;
+            longint value;
+            if (l >= M || w == 3) begin
+              error = 1;
+              return;
+            end
+            value = snap_value(q, l);
+            data  = 32'(value >> (16 * w)) & 32'hFFFF;
+            if (q == 4 && w == 2) data = 32'(value >>> 32);
+          end else if (a >= BASE_CAPTURE && a < BASE_CAPTURE + 128 * int'(CAPTURE_FRAMES_MODEL)) begin
+            int f = (a - BASE_CAPTURE) >> 7;
+            int w = (a >> 2) & 31;
+            if (!capture_done) error = 1;
+            else if (w < M / 2) data = capture_data[f][32*w+:32];
+            else if (w == 16) data = 32'(capture_user[f]);
+            else if (w == 17 && M == 32) data = 32'(capture_user[f] >> 32);
+            else error = 1;
+          end else error = 1;
+        end
+      endcase
     endfunction
 
     // QUERIES FOR THE TESTS

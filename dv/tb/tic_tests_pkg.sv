@@ -773,9 +773,7 @@ package tic_tests_pkg;
       land   = strobe + 6;
       env.traffic.sync_at(slot_edge(strobe + 1));
       wr(ADDR_APPLY, 32'h101);
-      // off the edge, so that the next transfer starts one cycle later and completes at k + 7
-      @(negedge vif.clk);
-      wr(ADDR_APPLY, 32'h002);
+      wr_at(ADDR_APPLY, 32'h002, slot_edge(strobe + 3));
       apply_slot = last_apb_slot();
       note($sformatf(
            "move accepted at %0d, strobe %0d, sync %0d, immediate apply at %0d",
@@ -1138,7 +1136,7 @@ package tic_tests_pkg;
       wait_event_done(100);
       strobe = sb.model.event_strobe_slot;
       check(strobe >= accept + MOVE_PREP, $sformatf(
-            "strobe slot %0d at least k + 4 (k = %0d)", strobe, accept));
+            "strobe slot %0d at least k + TRIM_PREP (k = %0d)", strobe, accept));
       check(flags.strobe_edges.size() == 1 && flags.strobe_edges[0] == slot_edge(strobe + 1),
             "one trim_update, in the cycle after the strobe slot");
       check(sb.model.land_slots[$] == strobe + 1 + sb.model.settle, "landing at n + 1 + S");
@@ -1162,10 +1160,11 @@ package tic_tests_pkg;
       wr(ADDR_TRIM_MOVE, 32'h1);
       accept = last_apb_slot();
       wr(ADDR_APPLY, 32'h103);
-      sync_in(3, sync_slot);
-      wait_event_done(100);
+      sync_slot = accept + MOVE_PREP + longint'(rng.range(1, int'(sb.model.settle)));
+      env.traffic.sync_at(slot_edge(sync_slot));
+      wait_event_done(200);
       wait_apply_taken(100);
-      check(sb.model.event_strobe_slot == accept + MOVE_PREP, "move strobed at k + 4");
+      check(sb.model.event_strobe_slot == accept + MOVE_PREP, "move strobed at k + TRIM_PREP");
       check(sb.model.event_strobe_slot < sync_slot && sb.model.land_slots[$] > sync_slot, $sformatf(
             "sync commit on slot %0d between strobe %0d and landing %0d",
             sync_slot,
@@ -1616,8 +1615,6 @@ package tic_tests_pkg;
           'h0980,
           'h0A00,
           'h0FFC,
-          'h1028,
-          'h102C,
           'h1050,
           'h10FC,
           'h1104,
@@ -1662,7 +1659,7 @@ package tic_tests_pkg;
       wr(ADDR_TRIM_CTRL, 7, 1'b1);
       wr(ADDR_TRIM_CTRL, 32'h13, 1'b1);
       wr(ADDR_TRIM_MOVE, 2, 1'b1);
-      wr(ADDR_ERR, 32'h10, 1'b1);
+      wr(ADDR_ERR, 32'h40, 1'b1);
       wr(ADDR_IRQ_STATUS, 32'h100, 1'b1);
       wr(ADDR_IRQ_ENABLE, 32'h100, 1'b1);
       wr(ADDR_PATTERN, 3, 1'b1);
@@ -1735,6 +1732,7 @@ package tic_tests_pkg;
 
     // ERR and IRQ_STATUS are write-one-to-clear, irq_o follows the enabled bits
     task w1c_and_irq();
+      wr(ADDR_IRQ_STATUS, 32'hF);
       wr(ADDR_ERR, 32'hF);
       freeze(0);
       wr(ADDR_APPLY, 32'h004);
@@ -1848,6 +1846,8 @@ package tic_tests_pkg;
       env.apb.idle_max = 3;
       hw_reset();
       reset_values();
+      // No window qualifies, so no QUAL_LOSS bit joins the interrupt checks
+      wr(ADDR_QUAL_POWER, 32'hFFFF_FFFF);
       error_cases();
       freeze(1);
       read_write_random();
@@ -1979,8 +1979,8 @@ package tic_tests_pkg;
       foreach (sb.model.commits[i])
         check(sb.model.commits[i].slot != land, $sformatf("no commit on slot %0d", land));
       check(sb.model.land_slots[$] == cal_land, "only the calibration reset lands");
-      check(flags.strobe_edges.size() == 2 && flags.strobe_edges[0] == slot_edge(accept + 5
-            ) && flags.strobe_edges[1] == slot_edge(land + 1), $sformatf(
+      check(flags.strobe_edges.size() == 2 && flags.strobe_edges[0] == slot_edge(
+            accept + MOVE_PREP + 1) && flags.strobe_edges[1] == slot_edge(land + 1), $sformatf(
             "strobes of the move and the calibration reset (%0d seen)", flags.strobe_edges.size()));
       if (flags.strobe_codes.size() == 2)
         for (int p = 0; p < LANES; p++)
@@ -2921,6 +2921,1472 @@ package tic_tests_pkg;
     endtask
   endclass
 
+  // CALIBRATION PLANE
+
+  // Records the plane's view of the output stream: per slot, valid, discontinuity, clip flags and
+  // the samples, for slots first to last
+  class tic_tap_probe extends tic_pin_listener;
+    longint slot0_edge;
+    longint first;
+    longint last;
+    bit valid[longint];
+    bit disc[longint];
+    bit [LANES-1:0] clip[longint];
+    logic [TDATA_W-1:0] data[longint];
+
+    function new();
+      first = 0;
+      last  = -1;
+    endfunction
+
+    function void arm(longint slot0, longint from_slot, longint to_slot);
+      slot0_edge = slot0;
+      first = from_slot;
+      last = to_slot;
+      valid.delete();
+      disc.delete();
+      clip.delete();
+      data.delete();
+    endfunction
+
+    virtual function void observe(pin_sample_t sample);
+      longint n = sample.edge_count - slot0_edge - longint'(LATENCY);
+      if (sample.rst_ni !== 1'b1 || n < first || n > last) return;
+      valid[n] = sample.tvalid === 1'b1;
+      disc[n]  = sample.tuser[LANES] === 1'b1;
+      clip[n]  = sample.tuser[LANES-1:0];
+      data[n]  = sample.tdata;
+    endfunction
+
+    function int z(longint n, int l);
+      return int'($signed(data[n][16*l+:16]));
+    endfunction
+
+    // Eligibility of slot n for the lanes lo to hi, in a window that starts on slot window_first
+    function bit eligible(longint n, longint window_first, int lo, int hi);
+      if (n - window_first < 32 || !valid[n] || disc[n]) return 0;
+      for (longint m = n - 1; m <= n + 1; m++)
+      for (int l = lo; l <= hi; l++) if (clip.exists(m) && clip[m][l]) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  class tic_cal_test extends tic_test;
+    function new(string test_name, virtual tic_tb_if vif, longint unsigned seed);
+      super.new(test_name, vif, seed);
+      watchdog_cycles = 400000;
+    endfunction
+
+    function int channels();
+      return (sb.model.mode != 0) ? LANES / 2 : LANES;
+    endfunction
+
+    task set_est(bit enable, int beta_k = 8, int block_log2 = 13, bit recursive = 0,
+                 int est_ref = 0);
+      wr(ADDR_EST_CTRL, {
+         7'b0, enable, 3'b0, 5'(est_ref), 3'b0, 5'(block_log2), 2'b0, 5'(beta_k), recursive});
+    endtask
+
+    task set_og(int offset_shift, int gain_shift);
+      wr(ADDR_OG_GAIN, {20'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
+    endtask
+
+    // Wait for count more window decisions of the model
+    task wait_decisions(int count);
+      int start;
+      model_sync();
+      start = sb.model.decisions;
+      while (sb.model.decisions < start + count) begin
+        wait_slots(16);
+        model_sync();
+      end
+    endtask
+
+    // Wait until a window that starts after the given slot has been decided
+    task wait_window_after(longint slot);
+      model_sync();
+      while (sb.model.last_decision == null || sb.model.last_decision.first <= slot) begin
+        wait_slots(16);
+        model_sync();
+      end
+    endtask
+
+    task read_working_set_all();
+      for (int l = 0; l < LANES; l++) begin
+        peek(BASE_OFFSET + 4 * l);
+        peek(BASE_GAIN + 4 * l);
+        peek(BASE_SKEW + 4 * l);
+        peek(BASE_ESQ + 4 * l);
+      end
+    endtask
+
+    task read_offsets_gains(output int offset[LANES], output int gain[LANES]);
+      bit [31:0] data;
+      for (int l = 0; l < LANES; l++) begin
+        rd(BASE_OFFSET + 4 * l, data);
+        offset[l] = int'(data);
+        rd(BASE_GAIN + 4 * l, data);
+        gain[l] = int'(data);
+      end
+    endtask
+
+    // Offsets and gains read while frozen, so that every word comes from the same window. Freeze
+    // is set after a window's event and before the next decision, because freeze drops the
+    // write-backs still in flight and would leave a partial update.
+    task read_stable(output int offset[LANES], output int gain[LANES]);
+      wait_decisions(1);
+      wait_slot(sb.model.last_decision.last + EVENT_EDGE + 1);
+      freeze(1);
+      read_offsets_gains(offset, gain);
+      freeze(0);
+    endtask
+
+    task read_plane_status();
+      peek(ADDR_QUAL_STATUS);
+      peek(ADDR_QUAL_COUNT);
+      peek(ADDR_EST_STATUS);
+      peek(ADDR_ERR);
+      peek(ADDR_IRQ_STATUS);
+    endtask
+
+    // Take a snapshot and read every word of it back
+    task snapshot_all(output longint value[6][LANES]);
+      bit [31:0] data;
+      wr(ADDR_SNAPSHOT, 1);
+      for (int q = 0; q < 6; q++)
+        for (int l = 0; l < LANES; l++) begin
+          longint word[3];
+          for (int w = 0; w < 3; w++) begin
+            rd(BASE_SNAP + 'h200 * q + 16 * l + 4 * w, data);
+            word[w] = longint'(data);
+          end
+          value[q][l] = (word[2] << 32) | (word[1] << 16) | word[0];
+          if (q == 4 && word[2][31]) value[q][l] = value[q][l] | (64'hFFFF << 48);
+        end
+    endtask
+
+    // Capture 8192 samples per group of the present stream and measure the interleaving spurs
+    task measure_spurs(string tag, output real worst_offset[2], output real worst_image[2],
+                       output int status);
+      tic_capture capture = new();
+      bit dual = sb.model.mode != 0;
+      string path;
+      void'($system({"mkdir -p ", run_dir()}));
+      env.mon.add_listener(capture);
+      capture.arm(8192 / channels(), dual);
+      capture.wait_done();
+      path = $sformatf("%s/%s_%0d_%0d_%s.txt", run_dir(), name, LANES, seed, tag);
+      check(capture.write_file(path), {"capture file written: ", path});
+      status = 0;
+      for (int g = 0; g < 2; g++) begin
+        worst_offset[g] = -400.0;
+        worst_image[g]  = -400.0;
+      end
+      for (int g = 0; g < (dual ? 2 : 1); g++) begin
+        string out_path = {path, $sformatf(".g%0d.out", g)};
+        string line;
+        int file;
+        int result = $system(
+            $sformatf(
+                "OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 python3 dv/python/tic_spectrum.py %s --group %0d --limit -70 > %s 2>&1",
+                path,
+                g,
+                out_path
+            )
+        );
+        if (result != 0) status = result;
+        file = $fopen(out_path, "r");
+        if (file == 0) begin
+          status = -1;
+          continue;
+        end
+        while ($fgets(
+            line, file
+        ) > 0) begin
+          real   freq;
+          real   level;
+          string verdict;
+          string label;
+          if ($sscanf(line, "%f fs %f dBc %s %s", freq, level, verdict, label) == 4) begin
+            if (label == "offset" && level > worst_offset[g]) worst_offset[g] = level;
+            if (label == "image" && level > worst_image[g]) worst_image[g] = level;
+          end
+          if (line.len() > 15 && line.substr(0, 14) == "spectrum: ERROR") $write("%s", line);
+        end
+        $fclose(file);
+        note($sformatf(
+             "%s group %0d: worst offset spur %0.2f dBc, worst image spur %0.2f dBc",
+             tag,
+             g,
+             worst_offset[g],
+             worst_image[g]
+             ));
+      end
+    endtask
+
+    task quiet_mismatch(real gain_max, real offset_max);
+      env.fe.randomize_mismatch(0.0, gain_max, offset_max, 0.0);
+    endtask
+
+    task tone_inputs(real amp);
+      env.fe.set_silence(0);
+      env.fe.set_silence(1);
+      env.fe.add_tone(0, amp, 0.0731, 0.4);
+      env.fe.add_tone(1, amp * 0.9, 0.0833, 1.3);
+    endtask
+
+    task switch_mode_now(int target);
+      longint switch_slot;
+      switch_now(1'(target), identity_map(), switch_slot);
+      note($sformatf("mode %0d from slot %0d", target, switch_slot));
+    endtask
+  endclass
+
+  // 14. OFFSET AND GAIN LOOPS
+  // Offsets within 16 LSB and gains within 2% converge on a tone, in both modes. The working set is
+  // read back and compared with the model, the converged values with the front end's mismatch,
+  // and the spurs at k fs/K and at the images are measured.
+  class tic_test_og_loops extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("og_loops", vif, seed);
+      watchdog_cycles = 400000;
+    endfunction
+
+    task check_against_frontend();
+      int offset[LANES];
+      int gain[LANES];
+      int k = channels();
+      read_stable(offset, gain);
+      for (int g = 0; g < LANES / k; g++) begin
+        real mean_offset = 0.0;
+        real inverse_sum = 0.0;
+        real common;
+        int  worst_o = 0;
+        int  worst_g = 0;
+        for (int c = 0; c < k; c++) begin
+          int p = g * k + c;
+          mean_offset += env.fe.offset[p] / real'(k);
+          inverse_sum += 1.0 / env.fe.gain[p];
+        end
+        common = real'(k) / inverse_sum;
+        for (int c = 0; c < k; c++) begin
+          int l = g * k + c;
+          int want_o = int'($floor(16.0 * (env.fe.offset[l] - mean_offset) + 0.5));
+          int want_g = int'($floor(262144.0 * (common / env.fe.gain[l] - 1.0) + 0.5));
+          int error_o = offset[l] - want_o;
+          int error_g = gain[l] - want_g;
+          if (error_o < 0) error_o = -error_o;
+          if (error_g < 0) error_g = -error_g;
+          if (error_o > worst_o) worst_o = error_o;
+          if (error_g > worst_g) worst_g = error_g;
+          check(error_o <= 12, $sformatf(
+                "lane %0d offset %0d, front end asks %0d (within 0.75 LSB)", l, offset[l], want_o));
+          check(error_g <= 131, $sformatf(
+                "lane %0d gain %0d, front end asks %0d (within 0.05%%)", l, gain[l], want_g));
+        end
+        note($sformatf(
+             "group %0d: worst offset error %0d/16 LSB, worst gain error %0d x 2^-18",
+             g,
+             worst_o,
+             worst_g
+             ));
+      end
+    endtask
+
+    task converge(string tag);
+      real worst_offset[2];
+      real worst_image [2];
+      int  status;
+      int  decided;
+      int  loops;
+      model_sync();
+      decided = sb.model.decisions;
+      loops   = sb.model.loop_runs;
+      wait_decisions(200);
+      read_working_set_all();
+      read_plane_status();
+      check(sb.model.loop_runs - loops >= 180 * (LANES / channels()), $sformatf(
+            "%s: loops ran on %0d of %0d windows",
+            tag,
+            sb.model.loop_runs - loops,
+            sb.model.decisions - decided
+            ));
+      check_against_frontend();
+      measure_spurs(tag, worst_offset, worst_image, status);
+      for (int g = 0; g < LANES / channels(); g++) begin
+        check(worst_offset[g] > -400.0 && worst_offset[g] <= -70.0, $sformatf(
+              "%s group %0d: offset spurs %0.2f dBc at or below -70 dBc", tag, g, worst_offset[g]));
+        check(worst_image[g] > -400.0 && worst_image[g] <= -70.0, $sformatf(
+              "%s group %0d: gain spurs %0.2f dBc at or below -70 dBc", tag, g, worst_image[g]));
+      end
+    endtask
+
+    virtual task body();
+      int beta = 12;
+      quiet_mismatch(0.02, 16.0);
+      env.fe.noise_rms = tic_frontend::noise_for_snr(1500.0, 60.0);
+      tone_inputs(1500.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 255);
+      set_og(1, 2);
+      set_est(1, beta);
+      note($sformatf("BETA_K %0d", beta));
+      converge("single");
+      switch_mode_now(1);
+      converge("dual");
+      check(sb.model.seq[0][0].state == SEQ_SETTLE && sb.model.seq[1][0].state == SEQ_SETTLE,
+            "no acquisition started");
+    endtask
+  endclass
+
+  // 15. QUALIFICATION CASES
+  class tic_test_qual_cases extends tic_cal_test;
+    tic_tap_probe probe;
+
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("qual_cases", vif, seed);
+      watchdog_cycles = 400000;
+    endfunction
+
+    // Set the input of a group: 0 tone, 1 tone at fs/K, 2 tone at an odd multiple of fs/(2K),
+    // 3 tone near fs/2, 4 silence, 5 white noise
+    task set_input(int g, int kind);
+      int k = channels();
+      env.fe.set_silence(g);
+      case (kind)
+        0: env.fe.add_tone(g, 1500.0, 0.0731 + 0.04 * real'(g), 0.4);
+        1: env.fe.add_tone(g, 1500.0, 1.0 / real'(k), 0.3);
+        2: begin
+          int multiple = (k == 4) ? 1 : 2 * rng.range(0, 1) + 1;
+          env.fe.add_tone(g, 1500.0, real'(multiple) / real'(2 * k), 0.3927);
+        end
+        3: env.fe.add_tone(g, 1500.0, 0.49, 0.7);
+        4: ;
+        default: env.fe.set_white(g, 300.0);
+      endcase
+    endtask
+
+    function string case_name(int kind);
+      case (kind)
+        0: return "tone at 0.07 fs";
+        1: return "tone at fs/K";
+        2: return "tone at an odd multiple of fs/2K";
+        3: return "tone at 0.49 fs";
+        4: return "silence";
+        default: return "white noise";
+      endcase
+    endfunction
+
+    // Bits that must fail for an input kind, and bits that must pass
+    function bit [6:0] must_fail(int kind);
+      case (kind)
+        1: return 7'b0100000;
+        2: return 7'b1000000;
+        3: return 7'b0000110;
+        4: return 7'b0001100;
+        5: return 7'b0000100;
+        default: return 7'b0000000;
+      endcase
+    endfunction
+
+    // A tone at fs/K is at fs/4 when K = 4, on the default upper bandwidth bound
+    function bit [6:0] must_pass(int kind);
+      case (kind)
+        0: return 7'b1111111;
+        1: return (channels() == 4) ? 7'b0011101 : 7'b0011111;
+        2: return 7'b0111111;
+        default: return 7'b0010000;
+      endcase
+    endfunction
+
+    // Apply input kinds to the groups, wait for two clean windows and check the decision. The
+    // loops are frozen over the window in which the input changes, so that they never take in a
+    // mix of two inputs.
+    task run_case(int kind0, int kind1);
+      bit [31:0] status;
+      bit [31:0] irq_before;
+      bit [31:0] data;
+      int offset_before[LANES];
+      int gain_before[LANES];
+      int offset_after[LANES];
+      int gain_after[LANES];
+      longint changed;
+      int groups = LANES / channels();
+      int kinds[2];
+      kinds[0] = kind0;
+      kinds[1] = kind1;
+      freeze(1);
+      for (int g = 0; g < groups; g++) set_input(g, kinds[g]);
+      changed = slot_now() + 2;
+      model_sync();
+      while (sb.model.window == null || sb.model.window.first <= changed) begin
+        wait_slots(8);
+        model_sync();
+      end
+      wait_slot(sb.model.window.first + DECIDE_EDGE + 2);
+      freeze(0);
+      wait_window_after(changed);
+      rd(ADDR_IRQ_STATUS, irq_before);
+      read_offsets_gains(offset_before, gain_before);
+      wait_window_after(sb.model.last_decision.last);
+      rd(ADDR_QUAL_STATUS, status);
+      rd(ADDR_IRQ_STATUS, data);
+      read_offsets_gains(offset_after, gain_after);
+      for (int g = 0; g < groups; g++) begin
+        bit [6:0] reasons = status[8*g+:7];
+        bit passed = status[8*g+7];
+        int first = g * channels();
+        bit moved = 0;
+        note($sformatf(
+             "group %0d, %s: QUAL_STATUS reasons %b, qualified %0d",
+             g,
+             case_name(
+                 kinds[g]
+             ),
+             reasons,
+             passed
+             ));
+        check((reasons & must_fail(kinds[g])) == must_fail(kinds[g]), $sformatf(
+              "group %0d %s fails checks %b (reasons %b)",
+              g,
+              case_name(
+                  kinds[g]
+              ),
+              must_fail(
+                  kinds[g]
+              ),
+              reasons
+              ));
+        check((reasons & must_pass(kinds[g])) == 0, $sformatf(
+              "group %0d %s passes checks %b (reasons %b)",
+              g,
+              case_name(
+                  kinds[g]
+              ),
+              must_pass(
+                  kinds[g]
+              ),
+              reasons
+              ));
+        check(passed == (reasons == 0), "qualified bit is the absence of fail reasons");
+        for (int c = 0; c < channels(); c++)
+        if (offset_before[first+c] != offset_after[first+c] ||
+            gain_before[first+c] != gain_after[first+c])
+          moved = 1;
+        if (kinds[g] != 0)
+          check(!moved, $sformatf(
+                "group %0d %s: no offset or gain moves on a failed window", g, case_name(kinds[g])
+                ));
+      end
+      read_plane_status();
+    endtask
+
+    // Clipping bursts: isolated clips keep slots n - 1 to n + 1 out of the estimators, and a
+    // window fails once it holds QUAL_CLIP clipped slots
+    task clip_case(int bursts);
+      bit [31:0] status;
+      tic_window w;
+      longint first;
+      longint expected[2];
+      int groups = LANES / channels();
+      for (int g = 0; g < groups; g++) set_input(g, 0);
+      wait_window_after(slot_now());
+      model_sync();
+      first = sb.model.window.last + 1;
+      probe.arm(sb.model.slot0_edge, first - 2, first + 258);
+      for (int i = 0; i < bursts; i++) begin
+        int spacing = 200 / bursts;
+        int jitter = rng.range(0, 10);
+        int length = 1 + rng.range(0, 1);
+        env.fe.add_burst(slot_edge(first + 40 + longint'(i) * longint'(spacing) + longint'(jitter)),
+                         longint'(length), 2.5);
+      end
+      wait_window_after(first - 1);
+      w = sb.model.last_decision;
+      check(w.first == first, $sformatf("window of slot %0d decided", first));
+      rd(ADDR_QUAL_STATUS, status);
+      for (int g = 0; g < groups; g++) begin
+        int lo = g * channels();
+        int hi = lo + channels() - 1;
+        longint clipped = 0;
+        expected[g] = 0;
+        for (longint n = first; n <= w.last; n++) begin
+          if (probe.eligible(n, first, lo, hi)) expected[g]++;
+          if (((probe.clip[n] >> lo) & ((LANES'(1) << channels()) - LANES'(1))) != 0) clipped++;
+        end
+        note($sformatf(
+             "%0d bursts, group %0d: %0d clipped slots, %0d eligible slots",
+             bursts,
+             g,
+             clipped,
+             expected[g]
+             ));
+        check(w.eligible[g] == expected[g], $sformatf(
+              "group %0d: model counts %0d eligible slots, the stream gives %0d",
+              g,
+              w.eligible[g],
+              expected[g]
+              ));
+        check(status[8*g+4] == (clipped >= 4), $sformatf(
+              "group %0d: clip check %0d with %0d clipped slots and QUAL_CLIP 4",
+              g,
+              status[8*g+4],
+              clipped
+              ));
+      end
+      wait_slots(2);
+      snapshot_peek();
+    endtask
+
+    task snapshot_peek();
+      longint value[6][LANES];
+      snapshot_all(value);
+    endtask
+
+    task cases();
+      for (int kind = 1; kind <= 5; kind++) begin
+        run_case(kind, 0);
+        if (channels() < LANES) run_case(0, kind);
+        run_case(0, 0);
+      end
+      wr(ADDR_QUAL_CLIP, 4);
+      clip_case(1);
+      clip_case(3);
+      clip_case(6);
+      wr(ADDR_QUAL_CLIP, 16);
+    endtask
+
+    virtual task body();
+      bit [31:0] data;
+      probe = new();
+      env.mon.add_listener(probe);
+      quiet_mismatch(0.01, 0.0);
+      env.fe.noise_rms = 1.0;
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 255);
+      // A slow mean estimate keeps the tone's ripple out of the offsets, so silence is silence
+      set_est(1, 12);
+      run_case(0, 0);
+      cases();
+      rd(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_BIT_QUAL_LOSS0], "QUAL_LOSS0 set by a failed window after a qualified one");
+      wr(ADDR_IRQ_STATUS, 32'hFF);
+      switch_mode_now(1);
+      run_case(0, 0);
+      cases();
+      rd(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_BIT_QUAL_LOSS0] && data[IRQ_BIT_QUAL_LOSS0+1],
+            "QUAL_LOSS0 and QUAL_LOSS1 set in dual-input mode");
+    endtask
+  endclass
+
+  // 16. PARAMETER CHANGES UNDER TRAFFIC
+  class tic_test_param_changes extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("param_changes", vif, seed);
+      watchdog_cycles = 600000;
+    endfunction
+
+    task frozen_still();
+      int offset_a[LANES];
+      int gain_a[LANES];
+      int offset_b[LANES];
+      int gain_b[LANES];
+      bit same = 1;
+      freeze(1);
+      wait_decisions(1);
+      read_offsets_gains(offset_a, gain_a);
+      wait_decisions(3);
+      read_offsets_gains(offset_b, gain_b);
+      foreach (offset_a[l]) if (offset_a[l] != offset_b[l] || gain_a[l] != gain_b[l]) same = 0;
+      check(same, "no offset or gain moves while frozen");
+      check(sb.model.write_backs.size() == 0, "no write-back scheduled while frozen");
+      freeze(0);
+    endtask
+
+    task random_change();
+      case (rng.range(
+          0, 7
+      ))
+        0:
+        set_est(1, rng.range(4, 20), rng.range(4, 10), 1'(rng.range(0, 1)), rng.range(0, LANES - 1
+                ));
+        1: wr(ADDR_EST_WINDOW, 32'(rng.range(8, 9)));
+        2: set_og(rng.range(0, 4), rng.range(0, 4));
+        3: wr(ADDR_TRACK_GAIN, {19'b0, 5'(rng.range(8, 14)), 3'b0, 5'(rng.range(2, 6))});
+        4: wr(ADDR_QUAL_BW_LO, 32'(rng.range(0, 400)));
+        5: begin
+          freeze(1);
+          wait_slots(rng.range(0, 600));
+          freeze(0);
+        end
+        6: wr(ADDR_EST_SIGMA2, 32'(rng.range(0, 200)));
+        default: wr(ADDR_LEARN_PERIOD, 32'(rng.range(1, 20)));
+      endcase
+      wait_slots(rng.range(20, 500));
+      if (rng.chance(0.3)) read_plane_status();
+      if (rng.chance(0.2)) read_working_set(2);
+    endtask
+
+    virtual task body();
+      env.fe.randomize_mismatch(0.01, 0.015, 8.0, 0.1);
+      env.fe.noise_rms = 1.0;
+      tone_inputs(1400.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 4);
+      wr(ADDR_ACQ_PASSES, 2);
+      set_est(1, 8, 8);
+      wait_decisions(6);
+      for (int i = 0; i < 60; i++) random_change();
+      frozen_still();
+      switch_mode_now(1);
+      for (int i = 0; i < 60; i++) random_change();
+      frozen_still();
+      wait_decisions(2);
+      read_working_set_all();
+      read_plane_status();
+      check(sb.model.loop_runs > 40, $sformatf("loops ran on %0d windows", sb.model.loop_runs));
+    endtask
+  endclass
+
+  // 17. MODE SWITCH INTO A CONVERGED MODE
+  // The first window of the new mode fails on silence and the next passes. The committed state
+  // after the first window is empty, and after the second it holds exactly the recursion over the
+  // second window's eligible slots, so no statistic of the old mode reaches a loop. The window is
+  // long enough for the snapshot of the first window to be read before the second is decided.
+  class tic_test_switch_converged extends tic_cal_test;
+    tic_tap_probe probe;
+    longint window_size;
+
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("switch_converged", vif, seed);
+      watchdog_cycles = 600000;
+      window_size = (LANES == 32) ? 1024 : 256;
+    endfunction
+
+    task snap_value(int q, int l, output longint value);
+      bit [31:0] word[3];
+      for (int w = 0; w < 3; w++) rd(BASE_SNAP + 'h200 * q + 16 * l + 4 * w, word[w]);
+      value = (longint'(word[2]) << 32) | (longint'(word[1]) << 16) | longint'(word[0]);
+      if (q == 4 && word[2][31]) value = value | (64'hFFFF << 48);
+    endtask
+
+    task switch_case(int target, int beta);
+      longint f;
+      bit [31:0] data;
+      bit empty = 1;
+      int k = (target != 0) ? LANES / 2 : LANES;
+      int groups = LANES / k;
+      wait_slots(rng.range(0, 200));
+      sync_in(24, f);
+      env.fe.schedule_mode(slot_edge(f), 1'(target), identity_map());
+      env.fe.add_burst(slot_edge(f - 2), window_size + 2, 0.0);
+      probe.arm(sb.model.slot0_edge, f + window_size - 1, f + 2 * window_size);
+      wr(ADDR_MODE, {30'b0, 1'b1, 1'(target)});
+      wait_switch_taken(100);
+      check(sb.model.commits[$].slot == f, $sformatf("switch taken on sync slot %0d", f));
+
+      // first window: fails, nothing committed
+      wait_window_after(f - 1);
+      wr(ADDR_SNAPSHOT, 1);
+      check(sb.model.last_decision.first == f && slot_now() < f + window_size + DECIDE_EDGE + 40,
+            "snapshot taken after the first window of the new mode is decided");
+      rd(ADDR_QUAL_STATUS, data);
+      for (int g = 0; g < groups; g++)
+        check(!data[8*g+7], $sformatf(
+              "group %0d: first window after the switch fails (%08h)", g, data));
+      rd(ADDR_EST_STATUS, data);
+      check(data[13:12] == 0, $sformatf(
+            "committed state invalid after the first window (%08h)", data));
+      for (int l = 0; l < LANES; l++) begin
+        longint value;
+        bit [31:0] word;
+        snap_value(3, l, value);
+        if (value != 0) empty = 0;
+        snap_value(4, l, value);
+        if (value != 0) empty = 0;
+        rd(BASE_SNAP + 16 * l, word);
+        if (word != 0) empty = 0;
+      end
+      check(empty, "snapshot after the failed first window holds no statistic");
+
+      // second window: qualifies, and its statistics alone are committed
+      wait_window_after(f);
+      wr(ADDR_SNAPSHOT, 1);
+      check(slot_now() < f + 2 * window_size + DECIDE_EDGE + 40,
+            "snapshot taken after the second window is decided");
+      for (int g = 0; g < groups; g++)
+        check(sb.model.last_decision.loops_ran[g], $sformatf(
+              "group %0d: loops run on the second window", g));
+      rd(ADDR_QUAL_STATUS, data);
+      for (int g = 0; g < groups; g++)
+        check(data[8*g+7], $sformatf("group %0d: second window qualifies (%08h)", g, data));
+      check_second_window(f + window_size, k, beta);
+    endtask
+
+    // P and A of every lane from the recursion over the second window's eligible slots alone
+    task check_second_window(longint first, int k, int beta);
+      int groups = LANES / k;
+      for (int g = 0; g < groups; g++) begin
+        longint p[LANES];
+        longint a[LANES];
+        int count = 0;
+        for (int l = 0; l < LANES; l++) begin
+          p[l] = 0;
+          a[l] = 0;
+        end
+        for (longint n = first; n < first + window_size; n++) begin
+          if (!probe.eligible(n, first, g * k, g * k + k - 1)) continue;
+          count++;
+          for (int l = g * k; l < g * k + k; l++) begin
+            longint zv = longint'(probe.z(n, l));
+            p[l] = p[l] - (p[l] >> beta) + ((zv * zv) << (16 - beta));
+            a[l] = a[l] - (a[l] >>> beta) + (zv <<< (16 - beta));
+          end
+        end
+        for (int l = g * k; l < g * k + k; l++) begin
+          longint seen_p;
+          longint seen_a;
+          snap_value(3, l, seen_p);
+          snap_value(4, l, seen_a);
+          check(seen_p == p[l] && seen_a == a[l], $sformatf(
+                "lane %0d: snapshot P %0d A %0d, recursion over %0d slots of the window gives %0d %0d",
+                l,
+                seen_p,
+                seen_a,
+                count,
+                p[l],
+                a[l]
+                ));
+        end
+      end
+    endtask
+
+    virtual task body();
+      int beta = rng.range(6, 9);
+      probe = new();
+      env.mon.add_listener(probe);
+      quiet_mismatch(0.015, 6.0);
+      env.fe.noise_rms = 1.0;
+      tone_inputs(1500.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 255);
+      wr(ADDR_EST_WINDOW, $clog2(window_size));
+      set_est(1, beta);
+      wait_decisions(20);
+      switch_case(1, beta);
+      wait_decisions(20);
+      switch_case(0, beta);
+      wait_decisions(4);
+      switch_case(1, beta);
+      read_plane_status();
+    endtask
+  endclass
+
+  // 18. ACCUMULATOR RANGE
+  // Recursive mode with k = 20 and a full-scale tone at 0.24 fs. The model computes C and P in
+  // full precision and flags any value past 48 bits, and the snapshots are compared word for word.
+  class tic_test_msd_overflow extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("msd_overflow", vif, seed);
+      watchdog_cycles = 600000;
+    endfunction
+
+    virtual task body();
+      longint value[6][LANES];
+      longint slots = 420000;
+      longint eligible;
+      real lag_power[3];
+      real mean_u[3];
+      tic_tap_probe probe = new();
+      env.fe.randomize_mismatch(0.0, 0.0, 0.0, 0.0);
+      env.fe.noise_rms = 0.0;
+      env.fe.set_silence(1);
+      env.fe.add_tone(0, 2046.0, 0.24, 0.1);
+      env.traffic.sync_period = 0;
+      env.mon.add_listener(probe);
+      hw_reset();
+      set_est(0, 20, 13, 1);
+      for (int i = 0; i < 3; i++) lag_power[i] = 0.0;
+      for (int i = 1; i <= 4; i++) begin
+        wait_slot(slots * longint'(i) / 4);
+        snapshot_all(value);
+        note($sformatf(
+             "slot %0d: C_1 %0d, C_2 %0d, C_3 %0d, P %0d on lane 0",
+             slot_now(),
+             value[0][0],
+             value[1][0],
+             value[2][0],
+             value[3][0]
+             ));
+      end
+      model_sync();
+      note($sformatf(
+           "largest accumulator value %0d (2^%0.2f)",
+           sb.model.acc_peak,
+           $ln(
+               real'(sb.model.acc_peak)
+           ) / $ln(
+               2.0
+           )
+           ));
+      check(sb.model.acc_peak < (64'sd1 <<< 48), "every C and P within 48 bits");
+      check(sb.model.model_errors.size() == 0, "no accumulator flagged by the model");
+
+      // C settles at 2^16 E[u]: the eligible slots so far give the expected fraction
+      probe.arm(sb.model.slot0_edge, slot_now(), slot_now() + 2047);
+      wait_slots(2100);
+      for (int lag = 1; lag <= 3; lag++) begin
+        real sum = 0.0;
+        int  count = 0;
+        for (longint n = probe.first + 1; n <= probe.last; n++) begin
+          for (int c = 0; c < LANES; c++) begin
+            real d;
+            if (c >= lag) d = real'(probe.z(n, c) - probe.z(n, c - lag));
+            else d = real'(probe.z(n, c) - probe.z(n - 1, c - lag + LANES));
+            sum += d * d;
+            count++;
+          end
+        end
+        mean_u[lag-1] = sum / real'(count);
+      end
+      while (slot_now() % 256 < 100 || slot_now() % 256 > 180) wait_slots(1);
+      eligible = (slot_now() / 256) * 224;
+      snapshot_all(value);
+      for (int lag = 0; lag < 3; lag++) begin
+        real want = 65536.0 * mean_u[lag] * (1.0 - $exp(-real'(eligible) / 1048576.0));
+        real seen = real'(value[lag][0]);
+        note($sformatf(
+             "C_%0d of lane 0: %0.4e, 2^16 E[u] times the settled fraction %0.4e",
+             lag + 1,
+             seen,
+             want
+             ));
+        check(seen > 0.97 * want && seen < 1.03 * want, $sformatf(
+              "C_%0d follows the recursion toward 2^16 E[u]", lag + 1));
+      end
+    endtask
+  endclass
+
+  // 19. LONG LOOP RUN WITH AGGRESSIVE GAINS
+  class tic_test_og_drift extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("og_drift", vif, seed);
+      watchdog_cycles = 900000;
+    endfunction
+
+    task watch_means(string tag, int rounds);
+      int worst_o = 0;
+      int worst_g = 0;
+      for (int i = 0; i < rounds; i++) begin
+        int offset[LANES];
+        int gain[LANES];
+        int k = channels();
+        wait_decisions(20);
+        read_stable(offset, gain);
+        for (int g = 0; g < LANES / k; g++) begin
+          int sum_o = 0;
+          int sum_g = 0;
+          for (int c = 0; c < k; c++) begin
+            sum_o += offset[g*k+c];
+            sum_g += gain[g*k+c];
+          end
+          check(sum_o <= k && sum_o >= -k, $sformatf(
+                "%s group %0d: mean offset %0d/%0d within one LSB of zero", tag, g, sum_o, k));
+          check(sum_g <= k && sum_g >= -k, $sformatf(
+                "%s group %0d: mean gain %0d/%0d within one LSB of zero", tag, g, sum_g, k));
+          if ((sum_o < 0 ? -sum_o : sum_o) > worst_o) worst_o = (sum_o < 0) ? -sum_o : sum_o;
+          if ((sum_g < 0 ? -sum_g : sum_g) > worst_g) worst_g = (sum_g < 0) ? -sum_g : sum_g;
+        end
+      end
+      note($sformatf("%s: largest group sum of offsets %0d, of gains %0d", tag, worst_o, worst_g));
+    endtask
+
+    virtual task body();
+      quiet_mismatch(0.02, 16.0);
+      env.fe.noise_rms = 1.0;
+      tone_inputs(1500.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 255);
+      // GAIN_SHIFT 0 corrects 1 to 2 times the measured error and drives gains to the clamps
+      set_og(0, 1);
+      set_est(1, 8);
+      watch_means("single", 12);
+      switch_mode_now(1);
+      watch_means("dual", 12);
+      read_plane_status();
+    endtask
+  endclass
+
+  // 20. SNAPSHOT COHERENCE
+  class tic_test_snapshot extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("snapshot_coherence", vif, seed);
+      watchdog_cycles = 400000;
+    endfunction
+
+    // A snapshot written at an edge around a decision edge E + 48
+    task snapshot_at_decision(int lag);
+      longint e;
+      longint again[6][LANES];
+      bit [31:0] data;
+      bit [31:0] est;
+      model_sync();
+      e = sb.model.window.last + DECIDE_EDGE + longint'(lag);
+      if (slot_edge(e) - edge_now() < 8) e += longint'(1) << sb.model.window.cfg.window_log2;
+      rd(ADDR_EST_STATUS, est);
+      wr_at(ADDR_SNAPSHOT, 1, slot_edge(e));
+      rd(ADDR_SNAPSHOT, data);
+      check(data[0] == 0, "SNAPSHOT bit 0 reads 0");
+      for (int q = 0; q < 6; q++)
+        for (int l = 0; l < LANES; l++)
+          for (int w = 0; w < 3; w++) peek(BASE_SNAP + 'h200 * q + 16 * l + 4 * w);
+      wait_decisions(1);
+      for (int q = 0; q < 6; q++)
+        for (int l = 0; l < LANES; l++) begin
+          bit [31:0] word;
+          rd(BASE_SNAP + 'h200 * q + 16 * l + 4 * (l % 3), word);
+        end
+      snapshot_all(again);
+      rd(ADDR_EST_STATUS, est);
+      rd(ADDR_SNAPSHOT, data);
+      check(data[2:1] == est[13:12], $sformatf(
+            "snapshot valid bits %b equal EST_STATUS committed-valid %b", data[2:1], est[13:12]));
+    endtask
+
+    virtual task body();
+      longint value[6][LANES];
+      longint later[6][LANES];
+      bit same;
+      env.fe.randomize_mismatch(0.0, 0.02, 16.0, 0.0);
+      env.fe.noise_rms = 1.0;
+      tone_inputs(1500.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 255);
+      set_est(1, rng.range(6, 12));
+      wait_decisions(4);
+      for (int i = 0; i < 4; i++) snapshot_at_decision(rng.range(-2, 2));
+      snapshot_all(value);
+      wait_decisions(2);
+      same = 1;
+      for (int q = 0; q < 6; q++)
+        for (int l = 0; l < LANES; l++) begin
+          bit [31:0] word;
+          rd(BASE_SNAP + 'h200 * q + 16 * l, word);
+          if (word != 32'(value[q][l] & 64'hFFFF)) same = 0;
+        end
+      check(same, "snapshot words stay as taken while the estimators run on");
+      snapshot_all(later);
+      same = 1;
+      for (int l = 0; l < LANES; l++) if (later[3][l] != value[3][l]) same = 0;
+      check(!same, "a new snapshot holds the newer committed state");
+      switch_mode_now(1);
+      wait_slots(40);
+      snapshot_all(value);
+      same = 1;
+      for (int q = 0; q < 5; q++) for (int l = 0; l < LANES; l++) if (value[q][l] != 0) same = 0;
+      check(same, "snapshot right after a mode switch holds the cleared state");
+      wait_decisions(3);
+      for (int i = 0; i < 4; i++) snapshot_at_decision(rng.range(-2, 2));
+    endtask
+  endclass
+
+  // 21. REQUESTS WHILE A WINDOW'S RESULTS ARE IN FLIGHT
+  // A software load, a mode switch and a calibration reset placed between the read point of a
+  // window and its last write-back or its event, checked frame by frame against the model.
+  class tic_test_inflight extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("inflight", vif, seed);
+      watchdog_cycles = 900000;
+    endfunction
+
+    // Last slot of the window now being collected, far enough ahead for a write at E + 48
+    function longint window_ahead();
+      longint last = sb.model.window.last;
+      if (slot_edge(last + DECIDE_EDGE) - edge_now() < 12)
+        last += longint'(1) << sb.model.window.cfg.window_log2;
+      return last;
+    endfunction
+
+    // An offset load that lands while the window's offset write-backs are in flight
+    task load_in_flight();
+      longint base;
+      longint e;
+      int lane = rng.range(0, LANES - 1);
+      int value = rng.range(-300, 300);
+      bit [31:0] data;
+      wr(BASE_OFFSET_STAGE + 4 * lane, 32'(value));
+      model_sync();
+      base = window_ahead();
+      e = slot_edge(base + DECIDE_EDGE + longint'(rng.range(4, 100)));
+      wr_at(ADDR_APPLY, 32'h001, e);
+      wait_apply_taken(400);
+      note($sformatf(
+           "offset load written at E + %0d, taken on slot E + %0d",
+           e - slot_edge(
+               base
+           ),
+           sb.model.commits[$].slot - base
+           ));
+      if (slot_now() < base + EVENT_EDGE + 4) wait_slot(base + EVENT_EDGE + 4);
+      rd(BASE_OFFSET + 4 * lane, data);
+      check(int'(data) == value, $sformatf(
+            "OFFSET[%0d] holds the load %0d after the window's write-backs (%0d)",
+            lane,
+            value,
+            int'(data)
+            ));
+      read_working_set_all();
+    endtask
+
+    // A mode switch or a calibration reset between the read point and the event of a window
+    task cut_in_flight(bit cal_reset, int where);
+      longint base;
+      longint e;
+      longint taken;
+      bit [31:0] data;
+      int outgoing = sb.model.mode;
+      model_sync();
+      base = window_ahead();
+      case (where)
+        0: e = slot_edge(base + DECIDE_EDGE + longint'(rng.range(4, 100)));
+        1: e = slot_edge(base + WRITE_EDGE + longint'(rng.range(0, 3 * LANES - 1)));
+        default: e = slot_edge(base + EVENT_EDGE - longint'(rng.range(1, 3)));
+      endcase
+      wr(ADDR_ERR, 32'h3F);
+      flags.clear();
+      if (cal_reset) begin
+        wr_at(ADDR_CTRL, 32'h2, e);
+        wait_slot(base + EVENT_EDGE + 4);
+        model_sync();
+        taken = sb.model.strobe_slots[$];
+        note($sformatf(
+             "calibration reset written at E + %0d, taken on slot E + %0d",
+             e - slot_edge(
+                 base
+             ),
+             taken - base
+             ));
+        for (int l = 0; l < LANES; l++) begin
+          rd(BASE_OFFSET + 4 * l, data);
+          check(data == 0, $sformatf(
+                "OFFSET[%0d] %0d stays cleared after the calibration reset", l, int'(data)));
+          rd(BASE_SKEW + 4 * l, data);
+          check(data == 0, $sformatf(
+                "SKEW[%0d] %0d stays cleared after the calibration reset", l, int'(data)));
+        end
+      end else begin
+        wr_at(ADDR_MODE, {30'b0, 1'b0, 1'(1 - outgoing)}, e);
+        wait_switch_taken(600);
+        taken = sb.model.commits[$].slot;
+        env.fe.set_mode(1'(sb.model.mode), identity_map());
+        note($sformatf(
+             "mode switch written at E + %0d, taken on slot E + %0d",
+             e - slot_edge(
+                 base
+             ),
+             taken - base
+             ));
+        wait_slot(base + EVENT_EDGE + 60);
+        if (taken < base + EVENT_EDGE) begin
+          int strobes = 0;
+          foreach (flags.strobe_edges[i])
+          if (flags.strobe_edges[i] > slot_edge(taken + 1)) strobes++;
+          check(strobes == 0, $sformatf(
+                "no trim strobe after the switch's own (%0d seen), the window's event is dropped",
+                strobes
+                ));
+        end
+        switch_mode_now(outgoing);
+      end
+      read_working_set_all();
+      read_plane_status();
+    endtask
+
+    // A mode switch or a calibration reset while an acquisition pass is in the solver. Its event
+    // must be dropped at E + CAL_EVENT because its generation is gone.
+    task cut_pass(bit cal_reset);
+      longint base;
+      longint cut;
+      bit [31:0] data;
+      int outgoing = sb.model.mode;
+      int strobes = 0;
+      string what = "mode switch";
+      if (cal_reset) what = "calibration reset";
+      for (int i = 0; i < 40; i++) begin
+        wait_decisions(1);
+        if (sb.model.last_decision.solved[0] || sb.model.last_decision.solved[1]) break;
+      end
+      base = sb.model.last_decision.last;
+      if (!(sb.model.last_decision.solved[0] || sb.model.last_decision.solved[1])) begin
+        note("no acquisition pass completed within 40 windows");
+        return;
+      end
+      wr(ADDR_ERR, 32'h3F);
+      flags.clear();
+      if (cal_reset) wr(ADDR_CTRL, 32'h2);
+      else wr(ADDR_MODE, {30'b0, 1'b0, 1'(1 - outgoing)});
+      cut = last_apb_slot();
+      if (!cal_reset) begin
+        wait_switch_taken(600);
+        env.fe.set_mode(1'(sb.model.mode), identity_map());
+      end
+      wait_slot(base + EVENT_EDGE + 60);
+      note($sformatf("%s written at E + %0d while a pass is solved", what, cut - base));
+      if (cut + 2 < base + EVENT_EDGE) begin
+        rd(ADDR_ERR, data);
+        check(data[ERR_AUTO_DROPPED], "the pass's event is dropped, its generation is gone");
+        foreach (flags.strobe_edges[i]) if (flags.strobe_edges[i] > slot_edge(cut + 8)) strobes++;
+        check(strobes == 0, $sformatf("no strobe of the pass after the %s (%0d seen)", what, strobes
+              ));
+      end
+      if (!cal_reset) switch_mode_now(outgoing);
+    endtask
+
+    // A mode switch while the skew write-backs of a tracker update are in flight. Lanes whose
+    // write-back comes after the switch keep the skew they had at the read point.
+    task cut_tracker();
+      longint base;
+      longint e;
+      longint taken;
+      int old_skew[LANES];
+      bit busy;
+      int outgoing = sb.model.mode;
+      bit [31:0] data;
+      for (int i = 0; i < 60; i++) begin
+        wait_decisions(1);
+        if (sb.model.last_decision.tracker_ran[0]) break;
+      end
+      base = sb.model.last_decision.last;
+      if (!sb.model.last_decision.tracker_ran[0]) begin
+        note("no tracker update within 60 windows");
+        return;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        rd(BASE_SKEW + 4 * l, data);
+        old_skew[l] = int'(data);
+      end
+      e = slot_edge(base + WRITE_EDGE + 2 * longint'(LANES) + longint'(rng.range(1, LANES - 2)));
+      model_sync();
+      busy = sb.model.event_busy;
+      wr_at(ADDR_MODE, {30'b0, 1'b0, 1'(1 - outgoing)}, e);
+      wait_switch_taken(600);
+      taken = sb.model.commits[$].slot;
+      env.fe.set_mode(1'(sb.model.mode), identity_map());
+      note($sformatf("mode switch during the skew write-backs, taken on slot E + %0d", taken - base
+           ));
+      wait_slot(base + EVENT_EDGE + 20);
+      switch_mode_now(outgoing);
+      wait_slots(4);
+      for (int l = 0; l < LANES; l++) begin
+        rd(BASE_SKEW + 4 * l, data);
+        if (!busy && base + WRITE_EDGE + 2 * longint'(LANES) + longint'(l) > taken)
+          check(int'(data) == old_skew[l], $sformatf(
+                "SKEW[%0d] %0d kept, its write-back came after the switch (read point %0d)",
+                l,
+                int'(data),
+                old_skew[l]
+                ));
+      end
+    endtask
+
+    task rounds();
+      for (int i = 0; i < 3; i++) load_in_flight();
+      for (int where = 0; where < 3; where++) begin
+        cut_in_flight(0, where);
+        wait_decisions(2);
+      end
+      for (int where = 0; where < 3; where++) begin
+        cut_in_flight(1, where);
+        wait_decisions(3);
+      end
+    endtask
+
+    virtual task body();
+      env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+      env.fe.noise_rms = 1.0;
+      tone_inputs(1500.0);
+      env.traffic.sync_period = 0;
+      hw_reset();
+      wr(ADDR_ACQ_SETTLED, 2);
+      wr(ADDR_ACQ_PASSES, 4);
+      set_est(1, 6, 7);
+      cut_pass(0);
+      cut_pass(1);
+      wait_decisions(4);
+      rounds();
+      wr(ADDR_ACQ_PASSES, 1);
+      cut_tracker();
+      rounds();
+      switch_mode_now(1);
+      cut_pass(0);
+      wait_decisions(4);
+      rounds();
+      cut_tracker();
+      model_sync();
+      note($sformatf(
+           "%0d write-backs stored, %0d dropped, %0d automatic events accepted, %0d dropped",
+           sb.model.stored_writes,
+           sb.model.dropped_writes,
+           sb.model.auto_accepted,
+           sb.model.auto_dropped
+           ));
+      check(sb.model.dropped_writes > 0, "write-backs were dropped by the requests in flight");
+    endtask
+  endclass
+
+  // 22. CALIBRATION REGISTERS
+  // Reset values, range checks, read-only and unmapped words of the calibration plane, and a
+  // capture refused while one runs
+  class tic_test_cal_registers extends tic_cal_test;
+    function new(virtual tic_tb_if vif, longint unsigned seed);
+      super.new("cal_registers", vif, seed);
+      watchdog_cycles = 200000;
+    endfunction
+
+    // Status words before the first window decision (slot 303)
+    task reset_status();
+      rd_expect(ADDR_QUAL_STATUS, 0);
+      rd_expect(ADDR_QUAL_COUNT, 0);
+      rd_expect(ADDR_EST_STATUS, 0);
+      rd_expect(ADDR_SNAPSHOT, 0);
+      rd_expect(ADDR_CAPTURE_CTRL, 0);
+      for (int l = 0; l < LANES; l++) rd_expect(BASE_ACQ_EST + 4 * l, 0);
+      for (int q = 0; q < 6; q++)
+        for (int w = 0; w < 3; w++) rd_expect(BASE_SNAP + 'h200 * q + 16 * (LANES - 1) + 4 * w, 0);
+      check(slot_now() < 300, "status words read before the first decision");
+    endtask
+
+    task reset_values();
+      rd_expect(ADDR_CAPTURE_CTRL, 0);
+      rd_expect(ADDR_EST_CTRL, 32'h0000_0D10);
+      rd_expect(ADDR_EST_WINDOW, 8);
+      rd_expect(ADDR_EST_SIGMA2, 0);
+      rd_expect(ADDR_QUAL_BW_LO, 131);
+      rd_expect(ADDR_QUAL_BW_HI, 32768);
+      rd_expect(ADDR_QUAL_LAG, 6144);
+      rd_expect(ADDR_QUAL_POWER, 1024);
+      rd_expect(ADDR_QUAL_CLIP, 16);
+      rd_expect(ADDR_QUAL_VAR, 32768);
+      rd_expect(ADDR_QUAL_SPREAD, 16384);
+      rd_expect(ADDR_TRACK_GAIN, 32'h0000_0C04);
+      rd_expect(ADDR_OG_GAIN, 32'h0000_0201);
+      rd_expect(ADDR_ACQ_PASSES, 3);
+      rd_expect(ADDR_ACQ_SETTLED, 16);
+      rd_expect(ADDR_TRIM_THRESHOLD, 3146);
+      rd_expect(ADDR_LEARN_PERIOD, 16);
+      rd_expect(ADDR_LEARN_SHIFT, 2);
+      for (int i = 0; i < 6; i++) begin
+        rd_expect(BASE_WEIGHT_SINGLE + 4 * i, (i == 0) ? 4096 : 0);
+        rd_expect(BASE_WEIGHT_DUAL + 4 * i, (i == 0) ? 4096 : 0);
+      end
+      for (int i = 0; i < 3; i++) begin
+        rd_expect(BASE_FILTER_SINGLE + 4 * i, (i == 0) ? 4096 : 0);
+        rd_expect(BASE_FILTER_DUAL + 4 * i, (i == 0) ? 4096 : 0);
+      end
+    endtask
+
+    // Writes that complete with PSLVERR and leave the register as it was
+    task refused_writes();
+      int unmapped[$] = '{
+          'h1050,
+          'h10FC,
+          'h1104,
+          'h1318,
+          'h131C,
+          'h134C,
+          'h135C,
+          'h1FFC,
+          'h200C,
+          'h2C00,
+          'h3000,
+          'h4048,
+          'h4050,
+          'hC000,
+          'hFFFC
+      };
+      int read_only[$] = '{
+          ADDR_QUAL_STATUS,
+          ADDR_QUAL_COUNT,
+          ADDR_EST_STATUS,
+          BASE_ACQ_EST,
+          BASE_SNAP,
+          BASE_SNAP + 'h804,
+          BASE_CAPTURE
+      };
+      int half_words[$] = '{
+          ADDR_QUAL_BW_LO,
+          ADDR_QUAL_BW_HI,
+          ADDR_QUAL_LAG,
+          ADDR_QUAL_CLIP,
+          ADDR_QUAL_VAR,
+          ADDR_QUAL_SPREAD
+      };
+      bit [31:0] data;
+      if (LANES < 32) begin
+        unmapped.push_back(BASE_ACQ_EST + 4 * LANES);
+        unmapped.push_back(BASE_SNAP + 16 * LANES);
+        unmapped.push_back(BASE_CAPTURE + 4 * (LANES / 2));
+        unmapped.push_back(BASE_CAPTURE + 4 * 17);
+      end
+      foreach (unmapped[i]) begin
+        rd(unmapped[i], data, 1'b1);
+        wr(unmapped[i], rng.next32(), 1'b1);
+      end
+      foreach (unmapped[i]) if (unmapped[i] >= BASE_CAPTURE) rd(unmapped[i], data, 1'b1);
+      rd(BASE_CAPTURE, data, 1'b1);
+      foreach (read_only[i]) wr(read_only[i], 32'h0, 1'b1);
+      wr(ADDR_EST_CTRL, 32'h0000_0D06, 1'b1);  // BETA_K 3
+      wr(ADDR_EST_CTRL, 32'h0000_0D2A, 1'b1);  // BETA_K 21
+      wr(ADDR_EST_CTRL, 32'h0000_0310, 1'b1);  // BLOCK_LOG2 3
+      wr(ADDR_EST_CTRL, 32'h0000_1110, 1'b1);  // BLOCK_LOG2 17
+      wr(ADDR_EST_CTRL, 32'h0000_0D50, 1'b1);
+      wr(ADDR_EST_CTRL, 32'h0200_0D10, 1'b1);
+      if (LANES < 32) wr(ADDR_EST_CTRL, {11'b0, 5'(LANES), 16'h0D10}, 1'b1);
+      wr(ADDR_EST_WINDOW, 7, 1'b1);
+      wr(ADDR_EST_WINDOW, 17, 1'b1);
+      wr(ADDR_EST_WINDOW, 32'h28, 1'b1);
+      foreach (half_words[i]) wr(half_words[i], 32'h0001_0000, 1'b1);
+      wr(ADDR_TRACK_GAIN, 32'h0000_0304, 1'b1);
+      wr(ADDR_TRACK_GAIN, 32'h0000_0C24, 1'b1);
+      wr(ADDR_OG_GAIN, 32'h0000_0211, 1'b1);
+      wr(ADDR_OG_GAIN, 32'h0000_1201, 1'b1);
+      wr(ADDR_ACQ_PASSES, 0, 1'b1);
+      wr(ADDR_ACQ_PASSES, 16, 1'b1);
+      wr(ADDR_ACQ_SETTLED, 256, 1'b1);
+      wr(ADDR_TRIM_THRESHOLD, 1047, 1'b1);
+      wr(ADDR_TRIM_THRESHOLD, 31458, 1'b1);
+      wr(ADDR_LEARN_PERIOD, 0, 1'b1);
+      wr(ADDR_LEARN_PERIOD, 256, 1'b1);
+      wr(ADDR_LEARN_SHIFT, 16, 1'b1);
+      wr(ADDR_SNAPSHOT, 8, 1'b1);
+      wr(ADDR_CAPTURE_CTRL, 8, 1'b1);
+      wr(ADDR_CAPTURE_CTRL, 32'h200, 1'b1);
+      wr(BASE_WEIGHT_SINGLE + 4, 32'h0000_8000, 1'b1);
+      wr(BASE_WEIGHT_DUAL + 8, 32'hFFFF_7FFF, 1'b1);
+      wr(BASE_FILTER_SINGLE, 32'h0001_0000, 1'b1);
+      wr(BASE_FILTER_DUAL + 8, 32'h8000_0000, 1'b1);
+      reset_values();
+    endtask
+
+    // Every field takes its legal values and reads them back
+    task legal_writes();
+      for (int i = 0; i < 40; i++) begin
+        int pick = rng.range(0, 9);
+        bit [31:0] value;
+        int address;
+        case (pick)
+          0: begin
+            address = ADDR_EST_CTRL;
+            value = {
+              7'b0,
+              1'(rng.range(0, 1)),
+              3'b0,
+              5'(rng.range(0, LANES - 1)),
+              3'b0,
+              5'(rng.range(4, 16)),
+              2'b0,
+              5'(rng.range(4, 20)),
+              1'(rng.range(0, 1))
+            };
+          end
+          1: begin
+            address = ADDR_EST_WINDOW;
+            value   = 32'(rng.range(8, 16));
+          end
+          2: begin
+            address = ADDR_EST_SIGMA2 + 4 * rng.range(0, 7);
+            value = (address == ADDR_EST_SIGMA2 || address == ADDR_QUAL_POWER) ? rng.next32() :
+                32'(rng.range(0, 65535));
+          end
+          3: begin
+            int init = rng.range(0, 31);
+            address = ADDR_TRACK_GAIN;
+            value   = {19'b0, 5'(rng.range(init, 31)), 3'b0, 5'(init)};
+          end
+          4: begin
+            address = ADDR_OG_GAIN;
+            value   = {20'b0, 4'(rng.range(0, 15)), 4'b0, 4'(rng.range(0, 15))};
+          end
+          5: begin
+            address = ADDR_ACQ_PASSES;
+            value   = 32'(rng.range(1, 15));
+          end
+          6: begin
+            address = ADDR_TRIM_THRESHOLD;
+            value   = 32'(rng.range(1048, 31457));
+          end
+          7: begin
+            address = ADDR_LEARN_PERIOD;
+            value   = 32'(rng.range(1, 255));
+          end
+          8: begin
+            address = BASE_WEIGHT_SINGLE + 4 * rng.range(0, 5) + 'h20 * rng.range(0, 1);
+            value   = 32'(rng.range(-32768, 32767));
+          end
+          default: begin
+            address = BASE_FILTER_SINGLE + 4 * rng.range(0, 2) + 'h10 * rng.range(0, 1);
+            value   = 32'(rng.range(-32768, 32767));
+          end
+        endcase
+        wr(address, value);
+        rd_expect(address, value);
+      end
+      wr(ADDR_ACQ_SETTLED, 0);
+      rd_expect(ADDR_ACQ_SETTLED, 0);
+      wr(ADDR_LEARN_SHIFT, 15);
+      rd_expect(ADDR_LEARN_SHIFT, 15);
+    endtask
+
+    // A capture armed at once: reads refused until DONE, a second write refused while it runs
+    task capture_refusal();
+      bit [31:0] data;
+      wr(ADDR_ERR, 32'h3F);
+      wr(ADDR_CAPTURE_CTRL, 32'h1);
+      rd(ADDR_CAPTURE_CTRL, data);
+      check(data[0] && !data[8], $sformatf("CAPTURE_CTRL %08h: armed, not done", data));
+      rd(BASE_CAPTURE + 128 * 3, data, 1'b1);
+      wr(ADDR_CAPTURE_CTRL, 32'h5);
+      rd(ADDR_ERR, data);
+      check(data[ERR_CAPTURE_REFUSED], "a write of CAPTURE_CTRL while a capture runs is refused");
+      rd(ADDR_CAPTURE_CTRL, data);
+      check(!data[2], "the refused write changed nothing");
+      wait_slots(300);
+      rd(ADDR_CAPTURE_CTRL, data);
+      check(!data[0] && data[8], $sformatf("CAPTURE_CTRL %08h: done", data));
+      rd(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_BIT_CAPTURE_DONE], "CAPTURE_DONE set");
+      for (int i = 0; i < 20; i++) begin
+        int f = rng.range(0, 255);
+        peek(BASE_CAPTURE + 128 * f + 4 * rng.range(0, LANES / 2 - 1));
+        peek(BASE_CAPTURE + 128 * f + 4 * 16);
+        if (LANES == 32) peek(BASE_CAPTURE + 128 * f + 4 * 17);
+      end
+    endtask
+
+    virtual task body();
+      default_traffic();
+      env.traffic.sync_period = 70;
+      hw_reset();
+      reset_status();
+      reset_values();
+      refused_writes();
+      legal_writes();
+      capture_refusal();
+      hw_reset();
+      reset_status();
+      reset_values();
+    endtask
+  endclass
+
+  `include "tic_tests_cal.svh"
+
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
     string name;
@@ -2982,7 +4448,47 @@ package tic_tests_pkg;
         tic_test_stage_edges t = new(vif, longint'(seed));
         test = t;
       end
-      default: $fatal(1, "unknown test %s", name);
+      "og_loops": begin
+        tic_test_og_loops t = new(vif, longint'(seed));
+        test = t;
+      end
+      "qual_cases": begin
+        tic_test_qual_cases t = new(vif, longint'(seed));
+        test = t;
+      end
+      "param_changes": begin
+        tic_test_param_changes t = new(vif, longint'(seed));
+        test = t;
+      end
+      "switch_converged": begin
+        tic_test_switch_converged t = new(vif, longint'(seed));
+        test = t;
+      end
+      "msd_overflow": begin
+        tic_test_msd_overflow t = new(vif, longint'(seed));
+        test = t;
+      end
+      "og_drift": begin
+        tic_test_og_drift t = new(vif, longint'(seed));
+        test = t;
+      end
+      "snapshot_coherence": begin
+        tic_test_snapshot t = new(vif, longint'(seed));
+        test = t;
+      end
+      "inflight": begin
+        tic_test_inflight t = new(vif, longint'(seed));
+        test = t;
+      end
+      "cal_registers": begin
+        tic_test_cal_registers t = new(vif, longint'(seed));
+        test = t;
+      end
+      // tests of the calibration targets
+      default: begin
+        test = cal_test_for(name, vif, longint'(seed));
+        if (test == null) $fatal(1, "unknown test %s", name);
+      end
     endcase
     test.run();
   endtask
