@@ -34,10 +34,10 @@ YOSYS := TMPDIR=/tmp yosys -q
 
 FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
 
-CI_TARGETS := lint elab test mutants
+CI_TARGETS := lint elab test unit mutants
 
-.PHONY: ci lint elab test theory theory-quick fir format format-check mutants synth clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
+.PHONY: ci lint elab test unit theory theory-quick fir format format-check mutants synth clean \
+	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
 # Elaboration of the large build takes several minutes on one core, so it runs beside the others.
@@ -86,6 +86,10 @@ test: theory-quick $(addprefix tb-,$(BUILDS))
 theory-quick:
 	$(PYTHON) $(THEORY) --quick
 
+# Unit testbenches of the hardest units, both builds
+unit:
+	BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_units.sh
+
 theory:
 	$(PYTHON) $(THEORY)
 
@@ -116,11 +120,34 @@ format-check:
 	exit $$status
 
 # SYNTHESIS
-synth:
-	@mkdir -p $(BUILD)/synth
-	TIC_FILELIST=$(RTL_F_large) TIC_TOP=$(TOP) TIC_SYNTH_DIR=$(BUILD)/synth \
-	  $(YOSYS) -l $(BUILD)/synth/synth.log -c syn/synth.tcl
-	@cat $(BUILD)/synth/report.txt
+# The stock flow synthesizes each build and OpenSTA times its netlist at the slow corner. Setting
+# TOP to a unit module synthesizes that unit alone.
+SYNTH_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
+	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) \
+	WORK_HOME=$(abspath $(BUILD))/synth/$*/$(TOP) TIC_ROOT=$(CURDIR) \
+	TIC_FILELIST=$(CURDIR)/$(RTL_F_$*) TIC_TOP=$(TOP) TIC_NAME=$(TOP)_$*
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$*/$(TOP)
+	$(SYNTH_FLOW) synth
+	@dir=$(BUILD)/synth/$*/$(TOP); flow=$$dir/%/asap7/$(TOP)_$*/base; \
+	{ echo "== Area"; grep -E "cells$$|Chip area" $${flow/\%/reports}/synth_stat.txt; echo; } \
+	  > $$dir/report.txt; \
+	TIC_ROOT=$(CURDIR) TIC_TOP=$(TOP) TIC_NETLIST=$${flow/\%/results}/1_2_yosys.v \
+	  TIC_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  TIC_STA_REPORT=$$dir/sta.txt sta -no_init -no_splash -exit syn/sta.tcl > $$dir/sta.log 2>&1 \
+	  || { cat $$dir/sta.log; echo "timing of $* failed"; exit 1; }; \
+	if grep -E "^(Error|\[ERROR)|^Warning[ 0-9]*:.*(unknown|not found)" $$dir/sta.log; then \
+	  echo "timing of $* failed, see $$dir/sta.log"; exit 1; fi; \
+	cat $$dir/sta.txt >> $$dir/report.txt; \
+	for section in Area "Setup summary" "Unconstrained endpoints" "Worst paths" "Worst endpoints"; do \
+	  grep -q "^== $$section" $$dir/report.txt || { echo "report of $* lacks $$section"; exit 1; }; \
+	done; \
+	grep -q "^worst slack max" $$dir/report.txt || { echo "report of $* lacks the worst slack"; exit 1; }; \
+	echo "=== synth $* $(TOP): $$dir/report.txt"; cat $$dir/report.txt
 
 clean:
 	rm -rf $(BUILD)
