@@ -86,6 +86,8 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] block_d;
   logic [GROUPS-1:0] block_q;
+  logic [GROUPS-1:0] stale_q;  // C still holds the block of a pass that has landed
+  logic [GROUPS-1:0] stale_clear_q;  // its clear is waiting for the next window start
 
   // Units
   solve_req_t solve_req;
@@ -173,10 +175,10 @@ module tic_calseq
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       loops_d[g] = run_ok && groups_present[g] && pass_q[g] && msd_i.valid[g];
-      solve_d[g] = loops_d[g] && state_q[mode][g] == CAL_ACQUIRE &&
+      solve_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
                    pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
-      track_d[g] = loops_d[g] && state_q[mode][g] == CAL_TRACK &&
+      track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
                                                           5'd17 : cfg.beta_k + 5'd2));
       track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
@@ -510,6 +512,31 @@ module tic_calseq
       block_q <= '0;
     end else begin
       block_q <= block_d;
+    end
+  end
+
+  // A window decided between a landing and the clear that follows it still holds the landed pass's
+  // block, so neither the solver nor the tracker may use it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q       <= '0;
+      stale_clear_q <= '0;
+    end else if (ctx_link_i.switch_take || ctx_link_i.cal_take) begin
+      stale_q       <= '0;
+      stale_clear_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (auto_status_i.landed && auto_status_i.landed_acquire &&
+            auto_status_i.landed_groups[g]) begin
+          stale_q[g]       <= 1'b1;
+          stale_clear_q[g] <= 1'b0;
+        end else if (clear_q[g] && stale_q[g]) begin
+          stale_clear_q[g] <= 1'b1;
+        end else if (window_i.start && stale_clear_q[g]) begin
+          stale_q[g]       <= 1'b0;
+          stale_clear_q[g] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -410,11 +410,8 @@ package tic_model_pkg;
     int dropped_writes;
     int decisions;
     int loop_runs;
-    int tracker_runs;
-    int passes_solved;
     int auto_accepted;
     int auto_dropped;
-    longint window_firsts[$];
     tic_window last_decision;
 
     function new();
@@ -1298,11 +1295,8 @@ package tic_model_pkg;
       dropped_writes = 0;
       decisions = 0;
       loop_runs = 0;
-      tracker_runs = 0;
-      passes_solved = 0;
       auto_accepted = 0;
       auto_dropped = 0;
-      window_firsts.delete();
       last_decision = null;
     endfunction
 
@@ -1451,7 +1445,6 @@ package tic_model_pkg;
         window = new(n, regs);
         window.mode = t.mode;
         window_open = 1;
-        window_firsts.push_back(n);
         sequencer_clears(n, t.mode);
       end
 
@@ -1677,7 +1670,6 @@ package tic_model_pkg;
         w.solve_clamps[g] = clamps;
         return 0;
       end
-      passes_solved++;
       w.solved[g] = 1;
       w.solve_clamps[g] = clamps;
       for (int c = 0; c < k_size; c++) begin
@@ -1745,7 +1737,6 @@ package tic_model_pkg;
               frac_next
           ))
         return;
-      tracker_runs++;
       w.tracker_ran[g] = 1;
       for (int ch = 0; ch < k_size; ch++) begin
         int l = g * k_size + ch;
@@ -1791,6 +1782,8 @@ package tic_model_pkg;
     // Write-back through the working-set port, stored at edge t. FREEZE as it stands after edge
     // t - 1 stops it, so a write-back already scheduled is lost when freeze comes on.
     function void write_back(write_back_t wb);
+      // The tracker fraction is kept when its skew is presented, even if the port drops the write.
+      if (wb.field == 2) frac[wb.mode][wb.lane] = wb.frac;
       if (wb.epoch != epoch || wb.mode != mode || freeze) begin
         dropped_writes++;
         return;
@@ -1802,7 +1795,6 @@ package tic_model_pkg;
         default: begin
           work[mode].skew[wb.lane] = wb.value;
           work[mode].esq[wb.lane]  = skew_square_of(wb.value);
-          frac[mode][wb.lane]      = wb.frac;
         end
       endcase
     endfunction
@@ -1840,8 +1832,8 @@ package tic_model_pkg;
       seq[m][g].clear_after = -1;
     endfunction
 
-    // Acceptance of the request of edge k. The event is busy for slot k already, so no
-    // deferrable commit is taken on that slot.
+    // Acceptance of the request of edge k, decided on the state after slot k - 1 and taking
+    // effect after slot k, as for a software move
     function void event_accept(longint k);
       tic_window w = event_window;
       int k_size = k_of(w.mode);
