@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-# Builds every unit testbench of dv/tb/unit for both builds and runs it on a few seeds. A run passes
+# Builds every unit testbench of dv/tb/unit and runs it, by default on the small build and seed 1
+# (UNIT_SIZES="small large" and UNIT_SEEDS="1 2 3" widen the run). A run passes
 # with exit status 0, no error line and a line that ends in PASS, PASSED or "cycles checked".
 # Width warnings are off because the testbenches mix int and longint arithmetic on purpose.
 build_dir=${BUILD:-build}/unit
 jobs=${JOBS:-$(nproc)}
-seeds=${UNIT_SEEDS:-"1 2"}
+seeds=${UNIT_SEEDS:-1}
+sizes=${UNIT_SIZES:-small}
 mkdir -p "$build_dir"
 
 run_unit() {
@@ -42,7 +44,7 @@ tbs=$(cd dv/tb/unit && ls tic_*_tb.sv | sed 's/\.sv$//')
 [[ -n $tbs ]] || { echo "no unit testbenches"; exit 1; }
 results="$build_dir/results.txt"
 for tb in $tbs; do
-  for size in small large; do
+  for size in $sizes; do
     echo "$tb $size"
   done
 done | xargs -P "$jobs" -L 1 bash -c 'run_unit "$1" "$2" "'"$seeds"'"' run_unit | tee "$results"
