@@ -4,8 +4,8 @@ Design review
 
 The plan was reviewed before design by reviewers who had only the requirements and the plan. Each row
 below is a fault they showed with a concrete case, the fix now in the specification, and the test or
-run that covers it. A test marked *planned* does not exist yet, because the unit it needs is not built.
-The test names are those of ``dv/tests.list``, run by ``make test``.
+run that covers it. The test names are those of ``dv/tests.list``, run by ``make test``. A test listed there as ``known``
+still fails, and doc/known_issues.rst gives the reason.
 
 First review
 ============
@@ -27,8 +27,8 @@ First review
      - Four banks. Deferrable commits need three free banks and no busy trim event, a trim event starts
        only with two free, and applied syncs are at least 12 slots apart (a closer one is held to the
        next sync and reported in ``ERR.SYNC_HELD``).
-     - ``ring_review`` (both sequences, checked frame by frame against the model). The ring property in
-       the formal run is planned.
+     - ``ring_review`` (both sequences, checked frame by frame against the model). The ring property has
+       no formal run yet (known issue).
    * - R2
      - high
      - The tracker reads d for all channels and writes each back about 20 cycles later, so a load, mode
@@ -37,8 +37,9 @@ First review
      - One working-set write port computes e and writes d and e in one cycle. Loop read-modify-writes
        carry an epoch that loads, switches, calibration resets and trim events advance, and stale
        write-backs are dropped.
-     - d and e together: ``coef_random`` (e read back and used by every frame). Epoch drops: planned
-       with the tracker, because the loop port is idle in this build.
+     - d and e together: ``coef_random`` (e read back and used by every frame). Epoch drops:
+       ``inflight`` (a load, a switch and a calibration reset while a window's write-backs are in
+       flight, frame by frame against the model).
    * - R3
      - high
      - A software apply between strobe and landing commits the precompensation early, a mode switch in
@@ -47,59 +48,64 @@ First review
        folds them into the outgoing context and cancels the landing. Skew loads and software moves are
        accepted only while frozen with no event busy. Reset codes are strobed after hardware and
        calibration reset, with flagged frames up to their landing.
-     - ``trim_moves``, ``reset_apb``, ``cal_reset``. The spur check after switch-back is planned with the
-       estimators.
+     - ``trim_moves``, ``reset_apb``, ``cal_reset``, and the spur check after switch-back in
+       ``cal_switch_back``.
    * - R4
      - high
      - Freeze during a busy event stopped the landing, leaving the analog step uncompensated, and loops
        that integrate through a long freeze overshoot at release.
      - Freeze stops loop write-backs and new events only. A strobed event lands, and freeze is
        acknowledged after it. Estimators keep running.
-     - Freeze during a busy event: ``trim_moves`` (``STATUS.FREEZE_ACK``). Long freeze and release with a
-       spur check: planned with the tracker.
+     - Freeze during a busy event: ``trim_moves`` (``STATUS.FREEZE_ACK``). Freeze and release under
+       traffic: ``param_changes``. A long freeze with a spur check after release has no test yet.
    * - R5
      - high
      - A tone at an odd multiple of fs/(2K) passes every check and drives the skews to the clamp.
      - A per-window check on the spread of per-channel variances fails these tones and tones within the
        window's resolution of them.
-     - Planned with tic_qual: tones at k fs/(2K) and one bin away in every mode.
+     - ``qual_cases`` (tones at fs/K and odd multiples of fs/(2K) fail, every check alone) and
+       ``cal_corners_single``, ``cal_corners_dual`` (no coefficient moves on such tones).
    * - R6
      - high
      - The bandwidth statistic was defined as sum C / sum P, which rejects every tone above 0.162 fs, and
        noise-only windows passed about 2% of the time.
      - The statistic is sum C / (2 sum P), and a lag-2 to lag-1 MSD ratio check rejects noise.
-     - Planned with tic_qual: tone sweep 0.02 to 0.24 fs and a long noise-only run.
+     - ``qual_cases`` (noise only and silence fail), ``cal_spurs_single`` and ``cal_spurs_dual`` (tones
+       from 0.02 to 0.24 fs qualify).
    * - R7
      - medium
      - The tracker's leakage shifts every d after a landing, so the step learner converged to 0.75 of
        the true step at K = 4.
      - The learner observes the change of d_m - d_ref.
-     - Planned with step learning, at K = 4 and K = 32.
+     - No top-level test compares the learned step with the front end's true step yet (known issue).
    * - R8
      - medium
      - Gain and offset mismatch read as phantom skew and can drive codes to the rail.
      - The first acquisition pass waits until the offset and gain loops have been settled for a
        programmed number of windows.
-     - Planned with acquisition: largest mismatch at a low input level.
+     - ``cal_spurs_single``, ``cal_spurs_dual`` (gains within 2%, offsets within 16 LSB). A run at a low
+       input level has no test yet.
    * - R9
      - high
      - With Gaussian input the skew RMSE floor at 2^17 frames was estimated at 0.0046 Ts for K = 32, above
        the 0.002 Ts target, and a few-tone source hides it.
      - The front end generates filtered Gaussian noise through a fractional-delay filter, and the NumPy
        model measures the floor before the estimator RTL.
-     - ``make theory`` (figures in the estimator notes). RMSE test in every mode: planned.
+     - ``make theory`` (figures in the estimator notes) and ``cal_rmse_single``, ``cal_rmse_dual``.
    * - R10
      - medium
      - Eq. (11) written as C + ((u - C) >>> k) does not close in one cycle at 425 MHz.
      - C - (C >> k) + (u << (16 - k)), one compressor and one carry-propagate add.
-     - Planned: ``make synth`` timing of the MSD bank and an overflow test at the largest N.
+     - ``msd_overflow``, and ``make synth`` of tic_msd alone (small build, the accumulator loop closes at
+       1.86 ns before placement).
    * - R11
      - high
      - A channel can sit 0.12 Ts from the pinned reference, and a 0.0012 Ts step 20% short cannot reach
        it with plus or minus 0.03 Ts of digital range.
      - The reference stays pinned. The smallest nominal step is 0.0018 Ts (specification, Trim step
        assumption), and the step registers refuse smaller values.
-     - ``reset_apb`` (the step range). Worst-case convergence with a short step: planned.
+     - ``reset_apb`` (the step range), and ``cal_spurs_single``, ``cal_spurs_dual`` (skews within
+       0.06 Ts and steps up to 20% short).
 
 Second review
 =============
@@ -120,14 +126,15 @@ Second review
        context.
      - A mode switch and a calibration reset clear the committed state as well and mark it invalid. The
        loops wait for the first qualifying window in the new mode.
-     - Planned with the estimators: switch with a failing first window.
+     - ``switch_converged``.
    * - S2
      - high
      - A loop write-back held through a trim event was released after the landing with a current epoch
        and undid the compensation by a whole step.
      - The epoch advances at the start and at the landing of every trim event, and stale write-backs
        are dropped, not held.
-     - Planned with the tracker (the loop port is idle in this build).
+     - ``inflight``, and every ``cal_`` run, where tracker write-backs meet automatic trim events under the
+       scoreboard.
    * - S3
      - high
      - Adjacent-pair errors of band-limited Gaussian input are correlated, so the floor is higher than
@@ -140,13 +147,13 @@ Second review
        its range after about 325,000 frames.
      - 16 fraction bits, with u shifted right by k - 16 with rounding for k above 16, so C settles at
        2^16 E[u] and holds the largest u.
-     - Planned with tic_msd: full-scale tone at k = 20 for 2^20 frames.
+     - ``msd_overflow`` (k = 20, full-scale tone, small build).
    * - S5
      - medium
      - Nothing held the common offset and gain of a group, and a biased update rounding made every gain
        drift in long operation.
      - The offset and gain loops carry common-mode leakage and round without bias.
-     - Planned with the offset and gain loops: a long run with a drift check.
+     - ``og_drift`` (known issue: the group mean of g rests up to 1.25 LSB from zero).
    * - S6
      - high
      - A calibration reset during a busy event let the old landing write its held pair after the reset,
@@ -154,3 +161,63 @@ Second review
      - A calibration reset cancels a busy event and commits the cleared set as a landing commit on the
        slot where the reset codes land.
      - ``cal_reset`` and ``switch_irq_timing``.
+
+Review of the calibration plane
+===============================
+
+Before the estimators, solver, tracker and automatic trim split were built, one more reviewer read the
+requirements, the plan, the specification and the estimator notes, and looked for faults between those
+parts. The reviewer worked by reading and small calculations, and ran no simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - C1
+     - high
+     - K = 32, tone at 0.24 fs. With the multi-lag weights of the estimator notes the alternating spatial
+       mode keeps about 0.075 of its loop gain after ring solve and filter, so it barely converges, and the
+       worst spur over 20 seeds is -58 to -66 dBc.
+     - The reset weights and filter make the tracker the lag-1 imbalance with a ring solve, whose gain is
+       1.6 to 2 per mode for every tone from 0.02 to 0.24 fs. The multi-lag sets stay loadable for
+       Gaussian input.
+     - ``cal_spurs_single`` and ``cal_spurs_dual`` (tones from 0.02 to 0.24 fs, steps up to 20% off).
+   * - C2
+     - high
+     - A channel 0.12 Ts from the reference: the held pair of a software move, clamp(d - delta x step),
+       loses the part of the estimate beyond the digital range, and two passes leave 0.016 Ts with d at the
+       rail.
+     - An acquisition event holds d' = clamp(d + s - delta x step) with delta = round((d + s) / step), so
+       the code takes the whole estimate and d' keeps the remainder.
+     - ``cal_spurs_single`` and ``cal_spurs_dual`` (skews within 0.06 Ts), ``cal_experiment1``.
+   * - C3
+     - high
+     - A step learner that starts while the tracker still closes the remaining error reads that motion as
+       step error and learns half the true step, or a negative one.
+     - A channel learns only when the trend of d_m - d_ref over the previous period is below step / 8,
+       and that trend is subtracted from the observation. Learned steps are clamped to the step range.
+     - No top-level test yet (known issue).
+   * - C4
+     - high
+     - A loop gain that halves for ever stops the tracker after about 1,200 windows, a calibration reset
+       does not restart the count, and a long freeze keeps counting.
+     - The gain stops at TRACK_FLOOR, the tracker keeps 8 fraction bits of d per mode, a calibration reset
+       returns the mode to SETTLE with zero counts, and freeze holds every count.
+     - ``cal_midway`` (calibration reset in mid-convergence). A drift ramp and a long freeze have no test yet (known issue).
+   * - C5
+     - high
+     - A mode switch while a pass is in the solver let the pass land as an event on the new mode.
+     - Every slot carries a generation that switches, calibration resets, skew loads and reference
+       changes advance. No write-back or event request of a window goes out once the generation has moved
+       on, and tic_trim refuses an event of an old generation.
+     - ``inflight``.
+   * - C6
+     - low
+     - v = C - 2 sigma^2 compared a per-sample noise term with an accumulated C.
+     - The noise term is scaled by 2^b in block mode and by 2^16 in recursive mode.
+     - The testbench solver of ``cal_experiment1`` uses the scaled term. No run with a non-zero sigma^2 is in the list yet (known issue).

@@ -722,8 +722,10 @@ running.
   2^min(k + 2, 17), so the recursion has settled.
 
 The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window that starts
-after the decision edge. The clear after a landing on slot L applies to the first window whose first
-slot is L or later. A mode switch while a pass waits for its landing makes that pass repeat when the mode
+after the decision edge. The landing on slot L of every automatic event clears C of its groups, applied
+to the first window whose first slot is L or later. After an acquisition landing neither the solver nor
+the tracker runs on the group until that clear has been applied, so no pass and no tracker update uses a
+block measured before the landing. A mode switch while a pass waits for its landing makes that pass repeat when the mode
 returns. The offset and gain loops run in every state.
 
 Acquisition
@@ -812,7 +814,9 @@ Write-backs and events
 ----------------------
 
 Write-backs use the working-set write port with the epoch read at edge E + 48, so each is dropped when a
-software apply, a mode switch, a calibration reset or a trim event start or landing has come between. The
+software apply, a mode switch, a calibration reset or a trim event start or landing has come between.
+FREEZE as it stands after edge t - 1 drops a write-back stored at edge t, so freezing in the middle of
+a schedule leaves part of a window's update. The
 offset and gain of every lane whose loops ran, and the skew of every lane whose tracker ran, are written
 in the schedule of the table under Windows, even when unchanged. At edge E + CAL_EVENT the plane requests
 a deferrable loop commit when it wrote anything for this window (first considered for slot
@@ -820,13 +824,15 @@ E + CAL_EVENT itself), and requests at most one automatic trim
 event: the acquisition event of a group whose pass completed (group 0 first), or else a tracking event.
 
 A tracking event covers every channel m other than the reference of the groups whose tracker ran, with
-abs(d(m)) above ``TRIM_THRESHOLD`` in the working set at the request. Each moves by one code toward the
+abs(d(m)) above ``TRIM_THRESHOLD`` in the working set at the request. When no channel moves, no event is
+made and nothing is dropped. Each moves by one code toward the
 sign of d(m), with the held pair d' = clamp(d - sign(d) x step). A channel whose code is at 127 (or 0)
 and would step up (or down) is not moved, and ``IRQ_STATUS.TRIM_RAIL`` is set.
 
 An automatic event is accepted at its request edge k when FREEZE is 0, ENABLE is set, no event is busy,
 no apply is pending, no calibration reset is pending and the generation is the present one. Otherwise it
-is dropped and ``ERR.AUTO_DROPPED`` is set. An accepted event follows the rules of every trim event
+is dropped and ``ERR.AUTO_DROPPED`` is set. Like a software move, it is decided on the state after slot
+k - 1 and takes effect after slot k. An accepted event follows the rules of every trim event
 (Trim events): its strobe slot is the first slot of at least k + TRIM_PREP with two banks free, and its
 held pairs land with a landing commit.
 
@@ -842,9 +848,11 @@ the read point of every tracker update of the group:
   abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. At the
   landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
 - On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
-  obs = v(m) - x0 - trend(m) and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1888, 65535)
+  obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1888, 65535)
   at that read point, and goes idle.
-- Another event on channel m, a mode switch or a calibration reset makes the learner idle.
+- Another event on channel m, a mode switch or a calibration reset makes the learner idle. The trend,
+  last value and period count start at zero, are kept per mode and are cleared by a calibration reset.
+  A step write in the cycle of the read point wins over a learned step.
 
 Since the tracker closes the error of a landing whose step was wrong, the change of d(m) - d(ref) after
 it is the step error, and the difference from the reference removes the common shift of the leakage.
