@@ -18,15 +18,15 @@ Targets missed
   bins from fs/K (seed 10) never converges. The causes are not fixed.
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left, and the
   block's own estimate (code - 64) x step + d: 0.0067 and 0.030 Ts at K = 4, 0.0040 and 0.0105 Ts at
-  K = 8, 0.0122 and 0.0208 Ts at K = 16, 0.0077 and 0.0094 Ts at K = 32 (``cal_rmse_single``,
+  K = 8, 0.0117 and 0.034 Ts at K = 16, 0.0254 and 0.033 Ts at K = 32 (``cal_rmse_single``,
   ``cal_rmse_dual``). The best setting found by hand (robust weights, K = 4) reached 0.0010 Ts of sampling
   error within 2^19 frames. The theory model already misses the target at K = 8 (best 0.00203 Ts),
   K = 16 (0.0023) and K = 32 (0.0028) (``make theory``).
 - A mode switched back to meets -70 dBc within 1,024 frames only where its context had converged: -75.5
   dBc 574 frames after switching back to single-input mode in the small build. Back to dual-input mode
-  -52.4 dBc (small), and -50.0 and -57.4 dBc in the large build (``cal_switch_back``, ``cal_midway``).
+  -52.4 dBc (small), and -50.0 and -56.7 dBc in the large build (``cal_switch_back``, ``cal_midway``).
 - Corner cases: a tone at fs/M, a tone near fs/2, silence, noise only and clipping bursts move a
-  converged skew by at most 0.00026 Ts, and the small build in single-input mode stays at -70.4 to
+  converged skew by at most 0.00024 Ts, and the small build in single-input mode stays at -70.4 to
   -79.1 dBc through them. A tone at an odd multiple of fs/(2K) lets some windows qualify and the gain
   loop moves (-48.3 dBc after it). In the other modes the runs start from contexts that miss the spur
   target (``cal_corners_single``, ``cal_corners_dual``).
@@ -38,15 +38,18 @@ Targets missed
 Failing tests
 =============
 
-- The scoreboard disagrees with the RTL in some runs with automatic trim events (``large cal_irq 1``,
-  and some ``cal_`` target runs), so the bit-exact check of automatic events is not complete.
-- ``param_changes``: the working set differs from the model by one LSB after a parameter change under
-  traffic.
-- ``og_drift``: the offset and gain leakage, 2^-4 of the group mean per window, is below the rounding
-  step of one lane's update, so the group mean of g can rest up to 8 LSB from zero. The run measures
-  1.25 LSB against the one-LSB bound of design review row S5.
-- ``inflight``: the model and the RTL disagree after an acquisition event whose generation has been
-  replaced.
+- In the large build the scoreboard disagrees with the RTL from the first automatic trim event on, in
+  every ``cal_`` target run (spurs, RMSE, switch back, corners, midway) and in ``large cal_irq 1``. The
+  small build agrees in every such run. The bit-exact check of automatic events is therefore complete
+  only for M = 8, and the large-build figures above come from the stream alone.
+- ``param_changes``: after random parameter changes under traffic the model and the RTL part after
+  about 26,000 to 30,000 slots (output words and trim codes), both builds.
+- ``og_drift`` (small): the offset and gain leakage, 2^-4 of the group mean per window, is below the
+  rounding step of one lane's update, so the group mean of g can rest up to 8 LSB from zero. The run
+  measures 1.25 LSB against the one-LSB bound of design review row S5, with RTL and model agreeing.
+- ``inflight``: in the small build the model sets ``ERR.AUTO_DROPPED`` for a pass whose generation was
+  replaced where the RTL makes no request; in the large build the interrupt bits and then the output
+  differ after a switch while a pass is in the solver.
 
 Checks not yet in CI
 ====================

@@ -103,9 +103,9 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05797, 0.05802, 0.02903 Ts against -0.0577, 0.0595, 0.0307 (within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
 | Spurs after 2^17 frames of blind calibration, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | missed in 79 of 80 runs: -72.4 dBc on one run, small -37.3 to -67.8, large -28.5 to -57.2 dBc | `make test` (cal_spurs_single, cal_spurs_dual, known issue) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0040 (K = 8) to 0.0122 Ts (K = 16), block estimate 0.0094 to 0.030 Ts | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
-| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -75.5 dBc (small, back to single); missed elsewhere, -50.0 to -57.4 dBc | `make test` (cal_switch_back, known issue) |
-| Skew moved by corner inputs after convergence (fs/M tone, near fs/2, silence, noise, clipping) | within the spur target | at most 0.00026 Ts | `make test` (cal_corners_single, cal_corners_dual, known issue for the spurs) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0040 (K = 8) to 0.0254 Ts (K = 32), block estimate 0.0105 to 0.034 Ts | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
+| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -75.5 dBc (small, back to single); missed elsewhere, -50.0 to -56.7 dBc | `make test` (cal_switch_back, known issue) |
+| Skew moved by corner inputs after convergence (fs/M tone, near fs/2, silence, noise, clipping) | within the spur target | at most 0.00024 Ts | `make test` (cal_corners_single, cal_corners_dual, known issue for the spurs) |
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build +506 ps, every unit of the large build met, measured before the calibration plane joined | `make synth` |
 
