@@ -52,7 +52,6 @@ module tic_calseq
   logic busy_q;
   logic [PHASE_W-1:0] phase_q;
   logic at_read;
-  logic live;
   logic event_cycle;
   logic at_event;
   logic writing;
@@ -161,12 +160,11 @@ module tic_calseq
 
   // The generation is checked at the read point. Later, write-backs are dropped by the epoch rule of
   // the port, and an event of an old generation is refused by tic_trim.
-  assign live = live_q;
   assign at_read = busy_q && phase_q == PHASE_READ;
   assign event_cycle = busy_q && phase_q == PHASE_EVENT;
-  assign at_event = event_cycle && live;
+  assign at_event = event_cycle && live_q;
   assign write_index = phase_q - PHASE_WRITE;
-  assign writing = busy_q && live && phase_q >= PHASE_WRITE &&
+  assign writing = busy_q && live_q && phase_q >= PHASE_WRITE &&
                    phase_q < PHASE_WRITE + PHASE_W'(WRITES);
 
   // READ POINT
