@@ -547,16 +547,18 @@ Below, E is the last slot of a window, and the window's work follows a fixed sch
      - event (CAL_EVENT)
      - loop commit request, acquisition or tracking event request, ``ACQ_EST`` and interrupts
 
-The first 32 slots of every window (QUAL_BLANK) are never eligible, so no estimator changes between
-the last eligible slot of a window and its decision. The schedule of one window ends before the
-decision of the next, since W is at least 256.
+The estimators take the sample terms of a slot 33 slots after the tap sees it, so the decision of a
+window at edge E + 48 falls after the estimators have taken slot E and before they take slot E + 1.
+We delay the estimators rather than leave them idle for the decision latency at the start of every
+window, because such a periodic gap mixes a tone within a few bins of a multiple of fs/(KW) down to
+a constant and biases the offset and skew estimates of every channel. The schedule of one window ends
+before the decision of the next, since W is at least 256.
 
 Eligibility and sample terms
 ----------------------------
 
-Slot n is eligible for group g when it is valid, not flagged discontinuous, not among the first 32 slots
-of its window, and no lane of group g has its clip flag set in slots n - 1, n or n + 1. The blank and the
-unsettled slots after a restart are the warm-up.
+Slot n is eligible for group g when it is valid, not flagged discontinuous, and no lane of group g has
+its clip flag set in slots n - 1, n or n + 1. The flagged slots after a restart are the warm-up.
 
 With z_c[n] the 16-bit output of channel c in slot n, the sample terms of channel c are
 
@@ -608,14 +610,16 @@ acquisition pass with RECURSIVE = 0), where C <- C + u for the first N = 2^b eli
 clear (b = BLOCK_LOG2), eq. (10), and later eligible slots leave C unchanged. The sum of 2^16 values
 below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input.
 
-At the decision edge E + 48 each group's committed state takes its live state if the window qualifies
-and is marked valid, and otherwise its live state is restored from the committed state. On a slot with
-the restart flag, before that slot is used, the live and committed state of both groups are cleared,
-the counts zeroed and the committed-valid flags cleared. The sequencer also clears C and the count of a
-group (live and committed) at the start of a window, at edge S + 16, when a pass or tracking starts
-(see Calibration sequence). The restart clear takes effect at edge R + 16. When a restart, a sequencer
-clear and a decision meet at one edge, the restart comes first and the clear second. The clip lookahead
-groups the lanes of slots n - 1 and n + 1 by the mode of slot n.
+At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
+E if the window qualifies and is marked valid, and otherwise its live state is restored from the
+committed state. Slot E + 1 then updates the state that the decision left. On a slot R with the
+restart flag, the live and committed state of both groups are cleared, the counts zeroed and the
+committed-valid flags cleared before the estimators take slot R. The sequencer also clears C and the
+count of a group (live and committed) at the start of a window S, before the estimators take slot S,
+when a pass or tracking starts (see Calibration sequence). Between two slots the order is: the
+decision of the window that ends on the first, the restart clear, the sequencer clear, then the
+update with the second. The clip lookahead groups the lanes of slots n - 1 and n + 1 by the mode of
+slot n.
 
 Qualification
 -------------

@@ -631,7 +631,7 @@ class tic_target_test extends tic_test;
   endfunction
 
   // Plusargs override the settings: +EST_W, +BETA_K, +BLOCK_LOG2, +RECURSIVE, +SIGMA2,
-  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +FRAMES, and +WEIGHTS=w0,...,w5 and
+  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT, +FRAMES, and +WEIGHTS=w0,...,w5 and
   // +FILTER=f0,f1,f2 with 12 fraction bits
   function void read_overrides();
     string text;
@@ -645,6 +645,8 @@ class tic_target_test extends tic_test;
     void'($value$plusargs("ACQ_SETTLED=%d", acq_settled));
     void'($value$plusargs("TRACK_INIT=%d", track_init));
     void'($value$plusargs("TRACK_FLOOR=%d", track_floor));
+    void'($value$plusargs("OFFSET_SHIFT=%d", offset_shift));
+    void'($value$plusargs("GAIN_SHIFT=%d", gain_shift));
     void'($value$plusargs("FRAMES=%d", frames));
     if ($value$plusargs("WEIGHTS=%s", text)) begin
       parse_list(text, values);

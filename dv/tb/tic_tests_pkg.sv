@@ -4386,6 +4386,7 @@ package tic_tests_pkg;
   endclass
 
   `include "tic_tests_cal.svh"
+  `include "tic_tests_track.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4487,6 +4488,7 @@ package tic_tests_pkg;
       // tests of the calibration targets
       default: begin
         test = cal_test_for(name, vif, longint'(seed));
+        if (test == null) test = track_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
