@@ -85,8 +85,10 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] block_d;
   logic [GROUPS-1:0] block_q;
-  logic [GROUPS-1:0] stale_q;  // C still holds the block of a pass that has landed
+  logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a landing or a pass clear
+  logic [GROUPS-1:0] pass_clear;  // a pass starts or repeats
   logic [GROUPS-1:0] stale_clear_q;  // its clear is waiting for the next window start
+  logic [GROUPS-1:0] stale_bound_q;  // its window has started, the estimators are behind
 
   // Units
   solve_req_t solve_req;
@@ -361,7 +363,7 @@ module tic_calseq
 
   // LANDING TO CLEAR
   // C restarts with the first window whose first slot is not before the landing slot. tic_msd
-  // applies a clear seen in the cycle before edge S + 16.
+  // binds a clear seen in the cycle before edge S + 16 to window S.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_delay_q  <= '0;
@@ -478,16 +480,19 @@ module tic_calseq
   always_comb begin
     clear_d = '0;
     block_d = block_q;
+    pass_clear = '0;
     for (int g = 0; g < GROUPS; g++) begin
       if (at_read && loops_d[g] && state_q[mode][g] == CAL_SETTLE &&
           settled_q[mode][g] + 1'b1 >= cfg.acq_settled) begin
         clear_d[g] = 1'b1;
         block_d[g] = !cfg.recursive;
+        pass_clear[g] = 1'b1;
       end
       if (event_cycle && solve_q[g] &&
           !(acquire_req && acquire_group[g] && auto_status_i.accepted)) begin
         clear_d[g] = 1'b1;
         block_d[g] = !cfg.recursive;
+        pass_clear[g] = 1'b1;
       end
       if (land_delay_q[LAND_DELAY-1] && land_groups_q[g]) begin
         clear_d[g] = 1'b1;
@@ -513,26 +518,47 @@ module tic_calseq
     end
   end
 
-  // A window decided between a landing and the clear that follows it still holds the landed pass's
-  // block, so neither the solver nor the tracker may use it.
+  // A window decided between a landing or a pass start and the clear that follows it still holds
+  // an old block, so neither the solver nor the tracker may use it. The clear binds to a window
+  // start at the tap and acts when that slot reaches the estimators, after the decision of the
+  // window before, so the windows decided in between have full counts.
+  logic window_taken;  // window_i.start as the estimators take the first slot
+
+  tic_est_delay #(
+      .WIDTH (1),
+      .STAGES(EST_DELAY),
+      .RESET (1'b1)
+  ) u_start_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(window_i.start),
+      .data_o(window_taken)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q       <= '0;
       stale_clear_q <= '0;
+      stale_bound_q <= '0;
     end else if (ctx_link_i.switch_take || ctx_link_i.cal_take) begin
       stale_q       <= '0;
       stale_clear_q <= '0;
+      stale_bound_q <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        if (auto_status_i.landed && auto_status_i.landed_acquire &&
-            auto_status_i.landed_groups[g]) begin
+        if ((auto_status_i.landed && auto_status_i.landed_acquire &&
+             auto_status_i.landed_groups[g]) || pass_clear[g]) begin
           stale_q[g]       <= 1'b1;
           stale_clear_q[g] <= 1'b0;
+          stale_bound_q[g] <= 1'b0;
         end else if (clear_q[g] && stale_q[g]) begin
           stale_clear_q[g] <= 1'b1;
         end else if (window_i.start && stale_clear_q[g]) begin
-          stale_q[g]       <= 1'b0;
           stale_clear_q[g] <= 1'b0;
+          stale_bound_q[g] <= 1'b1;
+        end else if (window_taken && stale_bound_q[g]) begin
+          stale_q[g]       <= 1'b0;
+          stale_bound_q[g] <= 1'b0;
         end
       end
     end

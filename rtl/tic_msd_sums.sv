@@ -6,15 +6,15 @@ module tic_msd_sums
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // slot n on the tap, in the cycle before edge n + LATENCY
+    input sample_t [LANES-1:0] tap_z_i,
+    input sample_t [LANES-1:0][SUM_LAGS-1:0] tap_partner_i,  // z of lane c - L
     // slot n, registered at edge n + LATENCY
     input sample_t [LANES-1:0] z_i,
-    input logic [LANES-1:0][POWER_SQ_W-1:0] power_i,
     input mode_e mode_i,
     input logic [GROUPS-1:0] clip_i,  // a lane of the group clipped
     input logic first_i,  // first slot of a window
     input logic last_i,  // last slot of a window
-    // slot n, registered at edge n + LATENCY + 1
-    input logic [LANES-1:0][SUM_LAGS-1:0][DIFF_SQ_W-1:0] diff_sq_i,
     output window_sums_t sums_o
 );
 
@@ -35,6 +35,34 @@ module tic_msd_sums
   typedef logic [LANE_SQ_SUM_W-1:0] lane_sq_sum_t;
   typedef logic [WSUM_W-1:0] wsum_t;
 
+  // SAMPLE TERMS
+  localparam int unsigned DIFF_W = SAMPLE_W + 1;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  logic  [LANES-1:0][POWER_SQ_W-1:0]                power_q;
+  diff_t [LANES-1:0][  SUM_LAGS-1:0]                diff_q;
+  logic  [LANES-1:0][  SUM_LAGS-1:0][DIFF_SQ_W-1:0] diff_sq_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      power_q[lane] <= POWER_SQ_W'(tap_z_i[lane] * tap_z_i[lane]);
+      for (int unsigned lag = 0; lag < SUM_LAGS; lag++) begin
+        diff_q[lane][lag] <= DIFF_W'(tap_z_i[lane]) - DIFF_W'(tap_partner_i[lane][lag]);
+      end
+    end
+  end
+
+  // The difference of two 16-bit samples is at most 2^16 - 1 in magnitude, so its square fits in
+  // DIFF_SQ_W bits.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lag = 0; lag < SUM_LAGS; lag++) begin
+        diff_sq_q[lane][lag] <= DIFF_SQ_W'(diff_q[lane][lag] * diff_q[lane][lag]);
+      end
+    end
+  end
+
   // LANE SUMS
   // A lane's sums are final one cycle after its last slot and are held from then on, well ahead
   // of the group sums.
@@ -48,7 +76,7 @@ module tic_msd_sums
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_sum[lane] = (first_i ? '0 : lane_sum_q[lane]) + LANE_SUM_W'(z_i[lane]);
-      lane_sq_sum[lane] = (first_i ? '0 : lane_sq_sum_q[lane]) + LANE_SQ_SUM_W'(power_i[lane]);
+      lane_sq_sum[lane] = (first_i ? '0 : lane_sq_sum_q[lane]) + LANE_SQ_SUM_W'(power_q[lane]);
     end
   end
 
@@ -86,8 +114,8 @@ module tic_msd_sums
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      diff_sq_lag1[lane] = diff_sq_i[lane][0];
-      diff_sq_lag2[lane] = diff_sq_i[lane][1];
+      diff_sq_lag1[lane] = diff_sq_q[lane][0];
+      diff_sq_lag2[lane] = diff_sq_q[lane][1];
     end
   end
 
@@ -119,7 +147,7 @@ module tic_msd_sums
   ) u_tree_p (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .term_i(power_i),
+      .term_i(power_q),
       .mode_i(mode_i),
       .sum_o (slot_p)
   );

@@ -11,7 +11,8 @@ module tic_offgain
     input  qual_decision_t             decision_i,
     input  og_run_t                    run_i,
     input  coef_set_t                  work_i,
-    output og_state_t                  state_o,
+    output og_state_t                  state_o,     // as the last decision left it
+    output og_state_t                  snapshot_o,  // zero after a restart
     output og_result_t                 result_o
 );
 
@@ -149,7 +150,8 @@ module tic_offgain
       .rst_ni    (rst_ni),
       .terms_i   (terms_i),
       .decision_i(decision_i),
-      .state_o   (state_o)
+      .state_o   (state_o),
+      .snapshot_o(snapshot_o)
   );
 
   tic_og_loop u_loop (

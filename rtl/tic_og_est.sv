@@ -1,12 +1,13 @@
-// Recursive mean and power of every channel at the tap, with a live and a committed copy.
+// Recursive mean and power of every channel on the delayed slot, with a live and a committed copy.
 module tic_og_est
   import tic_pkg::*;
 (
     input  logic           clk_i,
     input  logic           rst_ni,
-    input  tap_terms_t     terms_i,
-    input  qual_decision_t decision_i,
-    output og_state_t      state_o
+    input  tap_terms_t     terms_i,     // slot n in the cycle before edge n + 47
+    input  qual_decision_t decision_i,  // window ending on slot E, in the cycle before edge E + 48
+    output og_state_t      state_o,     // as the last decision left it, for the schedule
+    output og_state_t      snapshot_o   // zero after a restart
 );
 
 `ifndef SYNTHESIS
@@ -15,121 +16,149 @@ module tic_og_est
 `endif
 
   localparam int unsigned ROUND_K = ACC_FRAC + 1;  // k from which the input is rounded
+  localparam int unsigned SHIFTS = BETA_K_MAX - BETA_K_MIN + 1;
+  localparam int unsigned POWER_ROUNDED_W = POWER_SQ_W + 1;
+  localparam int unsigned MEAN_ROUNDED_W = SAMPLE_W + 1;
+  localparam int unsigned POWER_TERM_W = POWER_ROUNDED_W + ACC_FRAC - BETA_K_MIN;  // x << 12 at k = 4
+  localparam int unsigned MEAN_TERM_W = MEAN_ROUNDED_W + ACC_FRAC - BETA_K_MIN;
 
   typedef logic [4:0] shift_t;
-
-  acc_t        [LANES-1:0] power_q;
-  acc_t        [LANES-1:0] power_commit_q;
-  acc_signed_t [LANES-1:0] mean_q;
-  acc_signed_t [LANES-1:0] mean_commit_q;
-  mode_e                   mode_q;  // of the last slot at the tap, which maps lanes to groups
-  logic                    rounded;
-  shift_t                  up_shift;
-  shift_t                  down_shift;
-  logic        [      1:0] round_bit;  // k - 17 of the rounded form
-  logic        [LANES-1:0] update;
-  logic        [LANES-1:0] pass;
-  acc_t        [LANES-1:0] power_next;
-  acc_signed_t [LANES-1:0] mean_next;
+  typedef logic [SHIFTS-1:0] select_t;
+  typedef logic [POWER_ROUNDED_W-1:0] power_rounded_t;
+  typedef logic signed [MEAN_ROUNDED_W-1:0] mean_rounded_t;
+  typedef logic [POWER_TERM_W-1:0] power_term_t;
+  typedef logic signed [MEAN_TERM_W-1:0] mean_term_t;
 
   // INPUT SCALING
-  // x << (16 - k) for k <= 16, and (x >> (k - 16)) + x[k - 17], the rounded form, above.
+  // x << (16 - k) for k <= 16, and (x + 2^(k - 17)) >> (k - 16) above.
+  logic                       rounded;
+  shift_t                     up_shift;
+  shift_t                     down_shift;
+  logic           [      3:0] round;
+  select_t                    beta_select;
+  logic           [LANES-1:0] update;
+  power_rounded_t [LANES-1:0] power_rounded;
+  mean_rounded_t  [LANES-1:0] mean_rounded;
+
   assign rounded    = terms_i.beta_k >= shift_t'(ROUND_K);
   assign up_shift   = rounded ? '0 : shift_t'(ACC_FRAC) - terms_i.beta_k;
   assign down_shift = rounded ? terms_i.beta_k - shift_t'(ACC_FRAC) : '0;
-  assign round_bit  = 2'(terms_i.beta_k - shift_t'(ROUND_K));
+  assign round      = rounded ? 4'(1) << (terms_i.beta_k - shift_t'(ROUND_K)) : '0;
 
-  // RECURSION
-  // The shifted state, the scaled input and the rounding carry meet in one adder per accumulator.
+  always_comb begin
+    beta_select = '0;
+    for (int unsigned index = 0; index < SHIFTS; index++) begin
+      beta_select[index] = terms_i.beta_k == shift_t'(index + BETA_K_MIN);
+    end
+  end
+
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic              group;
-      logic              decision_group;
-      acc_t              power_drop;
-      acc_t              power_in;
-      acc_t              power_carry;
-      acc_signed_t       mean_drop;
-      acc_signed_t       mean_in;
-      acc_signed_t       mean_carry;
-      logic        [3:0] power_low;
-      logic        [3:0] mean_low;
+      logic group;
+      group = terms_i.mode == MODE_DUAL && lane >= HALF_LANES;
+      update[lane] = terms_i.update && terms_i.eligible[group];
+      power_rounded[lane] = POWER_ROUNDED_W'(terms_i.zz[lane]) + POWER_ROUNDED_W'(round);
+      mean_rounded[lane] = MEAN_ROUNDED_W'(terms_i.z[lane]) + MEAN_ROUNDED_W'(round);
+    end
+  end
 
-      group            = terms_i.mode == MODE_DUAL && lane >= HALF_LANES;
-      update[lane]     = terms_i.update && terms_i.eligible[group];
-      decision_group   = mode_q == MODE_DUAL && lane >= HALF_LANES;
-      pass[lane]       = decision_i.pass[decision_group];
+  // TERM STAGE
+  // The select is registered per lane to keep its fanout local to the lane's accumulators.
+  power_term_t [LANES-1:0] power_term_q;
+  mean_term_t  [LANES-1:0] mean_term_q;
+  select_t     [LANES-1:0] select_q;
+  logic        [LANES-1:0] add_q;
+  logic                    restart_q;
+  mode_e                   mode_q;
 
-      power_drop       = power_q[lane] >> terms_i.beta_k;
-      power_in         = (acc_t'(terms_i.zz[lane]) << up_shift) >> down_shift;
-      power_low        = terms_i.zz[lane][3:0];
-      mean_low         = terms_i.z[lane][3:0];
-      power_carry      = acc_t'(rounded && power_low[round_bit]);
-      mean_drop        = mean_q[lane] >>> terms_i.beta_k;
-      mean_in          = (acc_signed_t'(terms_i.z[lane]) <<< up_shift) >>> down_shift;
-      mean_carry       = acc_signed_t'(rounded && mean_low[round_bit]);
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      power_term_q[lane] <= (POWER_TERM_W'(power_rounded[lane]) << up_shift) >> down_shift;
+      mean_term_q[lane]  <= (MEAN_TERM_W'(mean_rounded[lane]) <<< up_shift) >>> down_shift;
+    end
+  end
 
-      power_next[lane] = power_q[lane] - power_drop + power_in + power_carry;
-      mean_next[lane]  = mean_q[lane] - mean_drop + mean_in + mean_carry;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q  <= '0;
+      add_q     <= '0;
+      restart_q <= 1'b0;
+      mode_q    <= MODE_SINGLE;
+    end else begin
+      select_q  <= {LANES{beta_select}};
+      add_q     <= update;
+      restart_q <= terms_i.update && terms_i.restart;
+      mode_q    <= terms_i.mode;
     end
   end
 
   // LIVE AND COMMITTED STATE
-  // A decision commits the live state of a passing group and restores the live state of a failing
-  // one. A restart clears both. Neither meets an eligible slot, because the first slots of every
-  // window are blank.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_q        <= '0;
-      power_commit_q <= '0;
-      mean_q         <= '0;
-      mean_commit_q  <= '0;
-      mode_q         <= MODE_SINGLE;
-    end else if (terms_i.restart) begin
-      power_q        <= '0;
-      power_commit_q <= '0;
-      mean_q         <= '0;
-      mean_commit_q  <= '0;
-      mode_q         <= terms_i.mode;
-    end else begin
-      if (terms_i.update) begin
-        mode_q <= terms_i.mode;
-      end
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (decision_i.decide) begin
-          if (pass[lane]) begin
-            power_commit_q[lane] <= power_q[lane];
-            mean_commit_q[lane]  <= mean_q[lane];
-          end else begin
-            power_q[lane] <= power_commit_q[lane];
-            mean_q[lane]  <= mean_commit_q[lane];
-          end
-        end else if (update[lane]) begin
-          power_q[lane] <= power_next[lane];
-          mean_q[lane]  <= mean_next[lane];
-        end
-      end
-    end
-  end
+  // A restart clears both copies before the slot's update, and the decision of the window that
+  // ends on this slot follows the update.
+  acc_t [LANES-1:0] power_committed;
+  acc_t [LANES-1:0] mean_committed;
+  acc_t [LANES-1:0] power_held;
+  acc_t [LANES-1:0] mean_held;
 
-  assign state_o.power = power_commit_q;
-  assign state_o.mean  = mean_commit_q;
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    logic group;
+    logic commit;
+    logic restore;
+
+    assign group   = mode_q == MODE_DUAL && lane >= HALF_LANES;
+    assign commit  = decision_i.decide && decision_i.pass[group];
+    assign restore = decision_i.decide && !decision_i.pass[group];
+
+    tic_msd_acc #(
+        .SIGNED(1'b0)
+    ) u_power (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .select_i   (select_q[lane]),
+        .term_i     (ACC_W'(power_term_q[lane])),
+        .add_i      (add_q[lane]),
+        .clear_i    (restart_q),
+        .commit_i   (commit),
+        .restore_i  (restore),
+        .held_o     (power_held[lane]),
+        .committed_o(power_committed[lane])
+    );
+
+    tic_msd_acc #(
+        .SIGNED(1'b1)
+    ) u_mean (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .select_i   (select_q[lane]),
+        .term_i     (acc_t'(acc_signed_t'(mean_term_q[lane]))),
+        .add_i      (add_q[lane]),
+        .clear_i    (restart_q),
+        .commit_i   (commit),
+        .restore_i  (restore),
+        .held_o     (mean_held[lane]),
+        .committed_o(mean_committed[lane])
+    );
+
+    assign state_o.power[lane]    = power_held[lane];
+    assign state_o.mean[lane]     = acc_signed_t'(mean_held[lane]);
+    assign snapshot_o.power[lane] = power_committed[lane];
+    assign snapshot_o.mean[lane]  = acc_signed_t'(mean_committed[lane]);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   `TIC_OG_EST_ASSERT(
       a_beta_range,
       terms_i.update |-> terms_i.beta_k >= shift_t'(BETA_K_MIN) && terms_i.beta_k <= shift_t'(BETA_K_MAX))
-  `TIC_OG_EST_ASSERT(a_decision_quiet, decision_i.decide |-> update == '0)
-  `TIC_OG_EST_ASSERT(a_restart_blank, terms_i.restart |-> update == '0)
+  `TIC_OG_EST_ASSERT(a_decision_not_with_restart, !(decision_i.decide && restart_q))
+  `TIC_OG_EST_ASSERT(a_restart_quiet, restart_q |-> add_q == '0)
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_checks
     `TIC_OG_EST_ASSERT(
         a_power_term,
         terms_i.update |-> int'(terms_i.z[lane]) * int'(terms_i.z[lane]) == int'(terms_i.zz[lane]))
   end
-`endif
 
-`ifndef SYNTHESIS
   `undef TIC_OG_EST_ASSERT
 `endif
 

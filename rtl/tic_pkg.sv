@@ -325,7 +325,7 @@ package tic_pkg;
   localparam int unsigned BLOCK_LOG2_MAX = 16;
 
   // Window schedule, in edges after the last slot E of a window
-  localparam int unsigned QUAL_BLANK = 32;  // first slots of a window that are never eligible
+  localparam int unsigned EST_DELAY = 33;  // estimators take slot n at edge n + LATENCY + EST_DELAY
   localparam int unsigned CAL_SUMS = 22;  // ungated window sums ready
   localparam int unsigned CAL_DECIDE = 48;  // decision, commit or restore, read point
   localparam int unsigned CAL_WRITE = 160;  // first loop write-back

@@ -8,6 +8,9 @@ rtl/tic_esq.sv
 
 // UNITS
 rtl/tic_ingest.sv
+rtl/tic_est_delay.sv
+rtl/tic_msd_acc.sv
+rtl/tic_msd_pairs.sv
 rtl/tic_offgain_lane.sv
 rtl/tic_og_est.sv
 rtl/tic_og_loop.sv
@@ -20,6 +23,7 @@ rtl/tic_out.sv
 rtl/tic_msd_tree.sv
 rtl/tic_msd_lane.sv
 rtl/tic_msd_sums.sv
+rtl/tic_msd_est.sv
 rtl/tic_msd.sv
 rtl/tic_qual.sv
 rtl/tic_div.sv

@@ -71,8 +71,10 @@ module tic_top
   qual_decision_t               decision;
   qual_status_t                 qual_status;
   msd_state_t                   msd_state;
+  msd_state_t                   msd_snapshot;
   msd_ctrl_t                    msd_ctrl;
   og_state_t                    og_state;
+  og_state_t                    og_snapshot;
   og_run_t                      og_run;
   og_result_t                   og_result;
   auto_event_t                  auto_event;
@@ -119,6 +121,7 @@ module tic_top
       .run_i     (og_run),
       .work_i    (ctx_status.work_set),
       .state_o   (og_state),
+      .snapshot_o(og_snapshot),
       .result_o  (og_result)
   );
 
@@ -156,7 +159,8 @@ module tic_top
       .window_o  (window),
       .sums_o    (window_sums),
       .terms_o   (tap_terms),
-      .state_o   (msd_state)
+      .state_o   (msd_state),
+      .snapshot_o(msd_snapshot)
   );
 
   tic_qual u_qual (
@@ -252,8 +256,8 @@ module tic_top
       .cal_cfg_o       (cal_cfg),
       .qual_status_i   (qual_status),
       .cal_status_i    (cal_status),
-      .msd_state_i     (msd_state),
-      .og_state_i      (og_state),
+      .msd_state_i     (msd_snapshot),
+      .og_state_i      (og_snapshot),
       .auto_status_i   (auto_status),
       .capture_cmd_o   (capture_cmd),
       .capture_status_i(capture_status),

@@ -2,10 +2,12 @@
 module tic_msd_tb;
   import tic_pkg::*;
 
-  localparam int unsigned RING = 16;
+  localparam int unsigned RING = 64;
   localparam longint ACC_LIMIT = 64'sd1 <<< ACC_W;
   localparam int COUNT_LIMIT = 1 << 17;
   localparam int TAP_EDGE = LATENCY;  // slot n is sampled from the tap at edge n + 15
+  localparam int TAKE_EDGE = LATENCY + EST_DELAY;  // the estimators take slot n at edge n + 48
+  localparam int TERMS_EDGE = TAKE_EDGE - 2;  // terms_o shows slot n after edge n + 46
 
   // Data styles of the generated input
   typedef enum int {
@@ -78,6 +80,7 @@ module tic_msd_tb;
   window_sums_t   sums;
   tap_terms_t     terms;
   msd_state_t     state;
+  msd_state_t     snapshot;
 
   tic_msd dut (
       .clk_i     (clk),
@@ -89,7 +92,8 @@ module tic_msd_tb;
       .window_o  (window),
       .sums_o    (sums),
       .terms_o   (terms),
-      .state_o   (state)
+      .state_o   (state),
+      .snapshot_o(snapshot)
   );
 
   initial clk = 1'b0;
@@ -98,6 +102,7 @@ module tic_msd_tb;
   // STIMULUS STATE
   slot_t ring[RING];
   place_t place[RING];
+  logic [GROUPS-1:0] bound_clear[RING];  // sequencer clear bound to a window start at the tap
   window_rec_t windows[longint];
   decision_rec_t decide_at[longint];  // edge -> decision applied at that edge
   done_rec_t done_at[longint];
@@ -124,6 +129,10 @@ module tic_msd_tb;
   // MODEL STATE
   longint live[LANES][LAGS];
   longint committed[LANES][LAGS];
+  longint held[LANES][LAGS];  // committed as the last decision left it
+  window_rec_t tap_rec;  // parameters latched at the tap
+  window_rec_t term_rec;  // copied as a window's first slot enters the term stage
+  window_rec_t acc_rec;  // copied as it enters the accumulator stage
   int count[GROUPS];
   int count_committed[GROUPS];
   bit valid_flag[GROUPS];
@@ -204,7 +213,6 @@ module tic_msd_tb;
     cur = slot_at(n);
     if (n < 0 || !cur.valid || cur.disc[g]) return 1'b0;
     if (g >= groups_of(cur.mode)) return 1'b0;
-    if (place[n%RING].pos < QUAL_BLANK) return 1'b0;
     for (longint m = n - 1; m <= n + 1; m++) begin
       if (group_clipped(slot_at(m), cur.mode, g)) return 1'b0;
     end
@@ -260,7 +268,7 @@ module tic_msd_tb;
     int          b;
     int          beta;
     cur = slot_at(n);
-    rec = windows[place[n%RING].window];
+    rec = acc_rec;
     k   = group_size(cur.mode);
     for (int g = 0; g < groups_of(cur.mode); g++) begin
       if (!eligible(n, g)) continue;
@@ -311,22 +319,47 @@ module tic_msd_tb;
   task automatic model_edge(input longint edge_number);
     longint s;
     longint r;
+    longint n;
     s = edge_number - TAP_EDGE;
     r = s - 1;
+    n = edge_number - TAKE_EDGE;
 
-    // Decision, before a restart clear at the same edge
+    // Estimators take slot n: restart clear, sequencer clear, update
+    if (n >= 0) begin
+      if (slot_at(n).restart) begin
+        restarts_seen++;
+        for (int g = 0; g < GROUPS; g++) begin
+          clear_group(g, MODE_DUAL);
+          valid_flag[g] = 1'b0;
+        end
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        if (bound_clear[n%RING][g]) begin
+          clear_group(g, slot_at(n).mode);
+          clears++;
+        end
+      end
+      update_slot(n);
+    end
+
+    // Decision of the window that ends on slot n, after its update
     if (drv_decision.decide) begin
       decision_rec_t d;
       int            k;
       d = decide_at[edge_number];
       k = group_size(d.mode);
       if (d.pass != drv_decision.pass) fail("testbench decision bookkeeping");
+      if (n < 0 || place[n%RING].last !== 1'b1) fail("decision not on the last slot of a window");
       for (int g = 0; g < GROUPS; g++) begin
         if (g < groups_of(d.mode)) begin
           for (int c = 0; c < k; c++) begin
             for (int lag = 0; lag < LAGS; lag++) begin
-              if (d.pass[g]) committed[g*k+c][lag] = live[g*k+c][lag];
-              else live[g*k+c][lag] = committed[g*k+c][lag];
+              if (d.pass[g]) begin
+                committed[g*k+c][lag] = live[g*k+c][lag];
+                held[g*k+c][lag]      = live[g*k+c][lag];
+              end else begin
+                live[g*k+c][lag] = committed[g*k+c][lag];
+              end
             end
           end
         end
@@ -343,28 +376,28 @@ module tic_msd_tb;
       end
     end
 
-    // Restart and window-start clears, at edge S + 16
-    if (r >= 0 && slot_at(r).restart) begin
-      restarts_seen++;
-      for (int g = 0; g < GROUPS; g++) begin
-        clear_group(g, MODE_DUAL);
-        valid_flag[g] = 1'b0;
-      end
+    // Window parameters on their way to the estimators, each copy from the one before the edge
+    if (n + 1 >= 0 && place[(n+1)%RING].first) acc_rec = term_rec;
+    if (n + 2 >= 0 && place[(n+2)%RING].first) begin
+      term_rec = tap_rec;
+      latched_beta = term_rec.cfg.beta_k;
+      beta_known = term_rec.latched;
     end
+
+    // A sequencer clear binds to the window start at the tap, at edge S + 16
     for (int g = 0; g < GROUPS; g++) pending[g] |= drv_ctrl.clear[g];
     if (r >= 0 && place[r%RING].first) begin
+      bound_clear[r%RING] = '0;
       for (int g = 0; g < GROUPS; g++) begin
         if (pending[g]) begin
-          clear_group(g, slot_at(r).mode);
-          clears++;
+          bound_clear[r%RING][g] = 1'b1;
           if (drv_ctrl.clear[g]) late_clears++;
         end
         pending[g] = 1'b0;
       end
+    end else if (r >= 0) begin
+      bound_clear[r%RING] = '0;
     end
-
-    // Estimator update of slot r, whose lookahead slot r + 1 is now known
-    if (r >= 0) update_slot(r);
 
     // Window parameters as they stand after edge S + 16
     if (s - 2 >= 0 && place[(s-2)%RING].first) begin
@@ -373,8 +406,7 @@ module tic_msd_tb;
       rec.cfg      = drv_cfg;
       rec.block    = drv_ctrl.block;
       windows[s-2] = rec;
-      latched_beta = drv_cfg.beta_k;
-      beta_known   = 1'b1;
+      tap_rec      = rec;
     end
 
     // Window counting of slot s at the tap
@@ -421,9 +453,9 @@ module tic_msd_tb;
         if (cur.mode == MODE_SINGLE) dec.pass[1] = 1'b0;
         decide_at[s+CAL_DECIDE] = dec;
         if (!s4_test && !block_test && $urandom_range(0, 4) == 0) begin
-          // restarts clearing just before, at and just after the decision edge E + 48
+          // restarts clearing right after the decision edge E + 48, or later
           planned_restart = s + 1 +
-              ($urandom_range(0, 1) ? $urandom_range(0, 40) : $urandom_range(30, 33));
+              ($urandom_range(0, 1) ? $urandom_range(0, 40) : $urandom_range(0, 2));
         end
       end
     end
@@ -439,6 +471,7 @@ module tic_msd_tb;
   // CHECKS AFTER AN EDGE
   task automatic check_outputs(input longint edge_number);
     longint s;
+    longint t;
     s = edge_number - TAP_EDGE;
     checks++;
 
@@ -462,16 +495,25 @@ module tic_msd_tb;
     if (start_at.exists(edge_number)) start_at.delete(edge_number);
     if (restart_at.exists(edge_number)) restart_at.delete(edge_number);
 
-    // Committed state
+    // Committed state, as the snapshot reads it and as the last decision left it
     for (int l = 0; l < LANES; l++) begin
       for (int lag = 0; lag < LAGS; lag++) begin
-        if (longint'(state.msd[l][lag]) != committed[l][lag]) begin
+        if (longint'(snapshot.msd[l][lag]) != committed[l][lag]) begin
           fail($sformatf(
                "committed C_%0d of lane %0d: %0d, expected %0d",
                lag + 1,
                l,
-               state.msd[l][lag],
+               snapshot.msd[l][lag],
                committed[l][lag]
+               ));
+        end
+        if (longint'(state.msd[l][lag]) != held[l][lag]) begin
+          fail($sformatf(
+               "held C_%0d of lane %0d: %0d, expected %0d",
+               lag + 1,
+               l,
+               state.msd[l][lag],
+               held[l][lag]
                ));
         end
       end
@@ -484,18 +526,22 @@ module tic_msd_tb;
             ));
       end
       if (state.valid[g] !== valid_flag[g]) fail($sformatf("valid flag of group %0d", g));
+      if (snapshot.count[g] !== state.count[g] || snapshot.valid[g] !== state.valid[g]) begin
+        fail("snapshot count or valid flag");
+      end
     end
 
-    // Per-slot terms of slot s
-    if (terms.update !== (s >= 0)) fail("terms update");
-    if (s >= 0) begin
+    // Per-slot terms of slot t on their way to the mean and power estimators
+    t = edge_number - TERMS_EDGE;
+    if (terms.update !== (t >= 0)) fail("terms update");
+    if (t >= 0) begin
       slot_t cur;
-      cur = slot_at(s);
+      cur = slot_at(t);
       if (terms.restart !== cur.restart) fail("terms restart");
       if (terms.mode !== cur.mode) fail("terms mode");
       for (int g = 0; g < GROUPS; g++) begin
-        if (terms.eligible[g] !== eligible(s, g)) begin
-          fail($sformatf("eligible of group %0d in slot %0d", g, s));
+        if (terms.eligible[g] !== eligible(t, g)) begin
+          fail($sformatf("eligible of group %0d in slot %0d", g, t));
         end
       end
       if (beta_known && terms.beta_k != latched_beta) fail("terms beta_k");
@@ -734,21 +780,27 @@ module tic_msd_tb;
       for (int lag = 0; lag < LAGS; lag++) begin
         live[l][lag] = 0;
         committed[l][lag] = 0;
+        held[l][lag] = 0;
       end
     end
+    for (int index = 0; index < RING; index++) bound_clear[index] = '0;
+    tap_rec.latched = 1'b0;
+    tap_rec.cfg = '0;
+    tap_rec.block = '0;
+    term_rec = tap_rec;
+    acc_rec = tap_rec;
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    edges = slots + TAP_EDGE + 64;
+    edges = slots + TAKE_EDGE + 64;
     for (longint edge_number = 0; edge_number < edges; edge_number++) begin
       @(posedge clk);
       #1;
       model_edge(edge_number);
-      // terms_o.eligible looks at the next slot on the tap, so the outputs are checked once the
-      // inputs of this cycle are driven
+      // Drive the next cycle, then check this edge
       drive_next(edge_number);
       #1;
       check_outputs(edge_number);

@@ -19,6 +19,7 @@ module tic_offgain_tb;
   og_run_t                    run;
   coef_set_t                  work;
   og_state_t                  state;
+  og_state_t                  snapshot;
   og_result_t                 result;
 
   // loop alone
@@ -48,6 +49,7 @@ module tic_offgain_tb;
       .run_i     (run),
       .work_i    (work),
       .state_o   (state),
+      .snapshot_o(snapshot),
       .result_o  (result)
   );
 
@@ -99,6 +101,7 @@ module tic_offgain_tb;
   endfunction
 
   acc_model_t power_live, power_commit, mean_live, mean_commit;
+  acc_model_t power_held, mean_held;  // committed as the last decision left it
 
   task automatic model_clear();
     foreach (power_live[lane]) begin
@@ -109,22 +112,21 @@ module tic_offgain_tb;
     end
   endtask
 
-  // The effect of one cycle of terms and decision, in the order of the specification.
-  mode_e decision_mode;
+  task automatic model_reset();
+    model_clear();
+    foreach (power_held[lane]) begin
+      power_held[lane] = 0;
+      mean_held[lane]  = 0;
+    end
+  endtask
+
+  // The estimators take the terms of a slot one edge after the cycle that shows them, together
+  // with the decision of that cycle: restart clear, update, then the decision.
+  tap_terms_t taken;
+  mode_e      decision_mode;  // of the last slot, for the loop runs
 
   task automatic model_cycle(input tap_terms_t t, input qual_decision_t d);
     if (t.update && t.restart) model_clear();
-    if (d.decide && !(t.update && t.restart)) begin
-      foreach (power_live[lane]) begin
-        if (d.pass[lane_group(lane, decision_mode)]) begin
-          power_commit[lane] = power_live[lane];
-          mean_commit[lane]  = mean_live[lane];
-        end else begin
-          power_live[lane] = power_commit[lane];
-          mean_live[lane]  = mean_commit[lane];
-        end
-      end
-    end
     if (t.update) begin
       foreach (power_live[lane]) begin
         if (t.eligible[lane_group(lane, t.mode)]) begin
@@ -133,9 +135,32 @@ module tic_offgain_tb;
         end
       end
     end
+    if (d.decide) begin
+      check(!(t.update && t.restart), "testbench decision with a restart");
+      foreach (power_live[lane]) begin
+        if (d.pass[lane_group(lane, t.mode)]) begin
+          power_commit[lane] = power_live[lane];
+          mean_commit[lane]  = mean_live[lane];
+          power_held[lane]   = power_live[lane];
+          mean_held[lane]    = mean_live[lane];
+        end else begin
+          power_live[lane] = power_commit[lane];
+          mean_live[lane]  = mean_commit[lane];
+        end
+      end
+    end
   endtask
 
   function automatic og_state_t model_state();
+    og_state_t s;
+    foreach (power_held[lane]) begin
+      s.power[lane] = acc_t'(power_held[lane]);
+      s.mean[lane]  = acc_signed_t'(mean_held[lane]);
+    end
+    return s;
+  endfunction
+
+  function automatic og_state_t model_snapshot();
     og_state_t s;
     foreach (power_commit[lane]) begin
       s.power[lane] = acc_t'(power_commit[lane]);
@@ -355,7 +380,7 @@ module tic_offgain_tb;
   endtask
 
   // INTEGRATED ESTIMATORS AND LOOPS
-  // Windows of slots at the tap, decisions in the blank of the next window, loop runs after them.
+  // Windows of slots, each decided early in the next window, and loop runs after the decisions.
   mode_e      mode;
   int         beta_k;
   int         cycle_count;
@@ -391,7 +416,8 @@ module tic_offgain_tb;
     end
     #0.1;
     // the committed state after the previous edges
-    check(state === model_state(), $sformatf("committed state at cycle %0d", cycle_count));
+    check(state === model_state(), $sformatf("held state at cycle %0d", cycle_count));
+    check(snapshot === model_snapshot(), $sformatf("committed state at cycle %0d", cycle_count));
     if (cycle_count - run_cycle >= RESULT_CYCLE) begin
       check(result === run_expected, $sformatf(
             "loop result %0d cycles after the run", cycle_count - run_cycle));
@@ -401,7 +427,8 @@ module tic_offgain_tb;
       run_cycle    = cycle_count;
       runs_checked++;
     end
-    model_cycle(t, d);
+    model_cycle(taken, d);
+    taken = t;
     if (t.update) decision_mode = t.mode;
     @(negedge clk);
     cycle_count++;
@@ -442,7 +469,7 @@ module tic_offgain_tb;
           passes += int'(pending_pass != '0);
           do_run = $urandom % 4 != 0;
         end
-        tap_cycle(restart && slot == 0, slot >= QUAL_BLANK, z_style, d, 1'b0);
+        tap_cycle(restart && slot == 0, !(restart && slot == 0), z_style, d, 1'b0);
         if (do_run) begin
           tap_cycle(1'b0, 1'b0, z_style, '0, 1'b1);
           slot++;
@@ -478,9 +505,11 @@ module tic_offgain_tb;
     repeat (10) tap_cycle(1'b0, 1'b0, 0, '0, 1'b0);
     rst_n = 1'b0;
     @(negedge clk);
-    check(state === '0 && result === '0, "state and result at reset values during reset");
+    check(state === '0 && snapshot === '0 && result === '0,
+          "state and result at reset values during reset");
     rst_n = 1'b1;
-    model_clear();
+    model_reset();
+    taken = '0;
     run_cycle = -1000;
     run_expected = '0;
     decision_mode = MODE_SINGLE;
@@ -509,7 +538,8 @@ module tic_offgain_tb;
     decision_mode = MODE_SINGLE;
     cycle_count = 0;
     run_expected = '0;
-    model_clear();
+    model_reset();
+    taken = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
