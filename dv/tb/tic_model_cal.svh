@@ -38,7 +38,7 @@ localparam int IRQ_BIT_ACQ_DONE = 7;
 
 // Window schedule, edges after the last slot E of a window
 localparam longint TAP_DELAY = 16;  // slot n is taken into the plane at edge n + 16
-localparam longint BLANK_SLOTS = 32;
+localparam longint ESTIMATOR_EDGE = 48;  // the estimators take slot n at edge n + 48
 localparam longint DECIDE_EDGE = 48;
 localparam longint WRITE_EDGE = 160;
 localparam longint EVENT_EDGE = WRITE_EDGE + 3 * longint'(M);
@@ -56,7 +56,7 @@ typedef enum int {
 } seq_state_e;
 
 typedef enum int {
-  PHASE_CLEAR   = 0,  // C is cleared at the next window start after clear_after
+  PHASE_CLEAR   = 0,  // C is cleared at the next window start from clear_from on
   PHASE_COLLECT = 1,  // pass collecting, or tracking
   PHASE_LANDING = 2   // acquisition event accepted, waiting for its landing
 } seq_phase_e;
@@ -108,11 +108,12 @@ typedef struct {
 typedef struct {
   seq_state_e state;
   seq_phase_e phase;
-  longint clear_after;  // the clear waits for a window whose first slot is later
+  longint clear_from;  // the clear waits for a window whose first slot is this or later
   int settled;
   int passes;
   int track_count;
   int learn_count;  // tracker updates since the last trend
+  bit wait_clear;  // TRACK entered, no tracker update before the clear of C
 } seq_group_t;
 
 typedef struct {
@@ -234,6 +235,21 @@ class tic_tap;
   bit restart;
   int z[M];
   bit clip[M];
+endclass
+
+// ESTIMATOR RECORD
+// What the estimators take from one slot, after the decision of the window before it
+class tic_est_slot;
+  longint n;
+  int mode;
+  bit restart;
+  bit clear[2];  // sequencer clear of the group at this window start
+  bit eligible[2];
+  int beta_k;
+  bit recursive;
+  int block_log2;
+  int z[M];
+  longint u[M][3];
 endclass
 
 // WINDOW RECORD

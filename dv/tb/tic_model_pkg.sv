@@ -358,6 +358,7 @@ package tic_model_pkg;
 
     // Windows and the schedule behind them
     tic_tap taps[longint];
+    tic_est_slot est_slots[$];  // tapped, not yet taken by the estimators
     tic_window window;
     bit window_open;
     tic_window windows[$];  // ended, decision or events outstanding
@@ -1274,6 +1275,7 @@ package tic_model_pkg;
       end
       acc_peak = 0;
       taps.delete();
+      est_slots.delete();
       window = null;
       window_open = 0;
       windows.delete();
@@ -1303,11 +1305,12 @@ package tic_model_pkg;
     function void seq_clear(int m, int g);
       seq[m][g].state = SEQ_SETTLE;
       seq[m][g].phase = PHASE_CLEAR;
-      seq[m][g].clear_after = -1;
+      seq[m][g].clear_from = -1;
       seq[m][g].settled = 0;
       seq[m][g].passes = 0;
       seq[m][g].track_count = 0;
       seq[m][g].learn_count = 0;
+      seq[m][g].wait_clear = 0;
     endfunction
 
     function void learner_clear(int m, int l);
@@ -1387,7 +1390,7 @@ package tic_model_pkg;
         model_error($sformatf("%s of lane %0d is %0d, outside 48 bits", what, l, value));
     endfunction
 
-    // Restart: live and committed state of both groups cleared before the slot is used
+    // Restart: live and committed state of both groups cleared before the estimators take the slot
     function void restart_clear();
       for (int l = 0; l < M; l++) begin
         for (int lag = 0; lag < 3; lag++) begin
@@ -1408,54 +1411,65 @@ package tic_model_pkg;
       end
     endfunction
 
-    // Clears of C and the count that the sequencer asks for at a window start
-    function void sequencer_clears(longint first, int m);
-      for (int g = 0; g < groups_of(m); g++) begin
-        if (seq[m][g].state == SEQ_SETTLE || seq[m][g].phase != PHASE_CLEAR) continue;
-        if (first <= seq[m][g].clear_after) continue;
-        for (int c = 0; c < k_of(m); c++) begin
-          int l = g * k_of(m) + c;
-          for (int lag = 0; lag < 3; lag++) begin
-            live_c[l][lag] = 0;
-            com_c[l][lag]  = 0;
-          end
-        end
-        live_count[g] = 0;
-        com_count[g] = 0;
-        seq[m][g].phase = PHASE_COLLECT;
-        if (verbose)
-          $display("[MODEL] slot %0d: C of group %0d cleared for a pass or tracking", first, g);
+    // Clears of C and the count that the sequencer asks for at a window start. They are due on the
+    // state at the tap and act before the estimators take the window's first slot.
+    function void sequencer_clears_due(tic_est_slot e);
+      for (int g = 0; g < groups_of(e.mode); g++) begin
+        if (seq[e.mode][g].state == SEQ_SETTLE || seq[e.mode][g].phase != PHASE_CLEAR) continue;
+        if (e.n < seq[e.mode][g].clear_from) continue;
+        e.clear[g] = 1;
       end
     endfunction
 
-    // Slot n taken into the plane at edge n + 16
+    function void sequencer_clear(tic_est_slot e, int g);
+      int m = e.mode;
+      for (int c = 0; c < k_of(m); c++) begin
+        int l = g * k_of(m) + c;
+        for (int lag = 0; lag < 3; lag++) begin
+          live_c[l][lag] = 0;
+          com_c[l][lag]  = 0;
+        end
+      end
+      live_count[g] = 0;
+      com_count[g]  = 0;
+      if (seq[m][g].state != SEQ_SETTLE && seq[m][g].phase == PHASE_CLEAR)
+        seq[m][g].phase = PHASE_COLLECT;
+      seq[m][g].wait_clear = 0;
+      if (verbose)
+        $display("[MODEL] slot %0d: C of group %0d cleared for a pass or tracking", e.n, g);
+    endfunction
+
+    // Slot n taken into the plane at edge n + 16: windows, ungated sums and eligibility
     function void tap_slot(longint n);
       tic_tap t = taps[n];
       tic_tap prev = taps.exists(n - 1) ? taps[n-1] : null;
       tic_tap next = taps[n+1];
+      tic_est_slot e = new();
       int k_size = k_of(t.mode);
       bit start = 0;
 
       // windows
-      if (t.restart) begin
-        restart_clear();
-        start = 1;
-      end else if (!window_open || n == window.last + 1) start = 1;
+      if (t.restart || !window_open || n == window.last + 1) start = 1;
+      e.n = n;
+      e.mode = t.mode;
+      e.restart = t.restart;
+      e.clear = '{0, 0};
+      e.eligible = '{0, 0};
       if (start) begin
         window = new(n, regs);
         window.mode = t.mode;
         window_open = 1;
-        sequencer_clears(n, t.mode);
+        sequencer_clears_due(e);
       end
+      e.beta_k = window.cfg.beta_k;
+      e.recursive = window.cfg.recursive;
+      e.block_log2 = window.cfg.block_log2;
+      e.z = t.z;
 
-      // sample terms, window sums and the estimators
+      // sample terms and window sums
       for (int g = 0; g < groups_of(t.mode); g++) begin
         bit clipped = 0;
         bit clip_near = 0;
-        bit eligible;
-        bit block = seq[t.mode][g].state == SEQ_ACQUIRE && !window.cfg.recursive;
-        int k = window.cfg.beta_k;
-        longint u[M][3];
         for (int c = 0; c < k_size; c++) begin
           int l = g * k_size + c;
           longint z = longint'(t.z[l]);
@@ -1464,10 +1478,10 @@ package tic_model_pkg;
             longint other;
             if (c >= lag) other = longint'(t.z[l-lag]);
             else other = (prev == null) ? 0 : longint'(prev.z[g*k_size+c-lag+k_size]);
-            u[c][lag-1] = (z - other) * (z - other);
+            e.u[l][lag-1] = (z - other) * (z - other);
           end
-          window.sum_c1[g] += u[c][0];
-          window.sum_c2[g] += u[c][1];
+          window.sum_c1[g] += e.u[l][0];
+          window.sum_c2[g] += e.u[l][1];
           window.sum_p[g] += q;
           window.sum_z[l] += z;
           window.sum_zz[l] += q;
@@ -1475,24 +1489,10 @@ package tic_model_pkg;
           if (t.clip[l] || next.clip[l] || (prev != null && prev.clip[l])) clip_near = 1;
         end
         if (clipped) window.clips[g]++;
-        eligible = t.valid && !t.disc && n - window.first >= BLANK_SLOTS && !clip_near;
-        if (!eligible) continue;
-        window.eligible[g]++;
-        for (int c = 0; c < k_size; c++) begin
-          int l = g * k_size + c;
-          longint z = longint'(t.z[l]);
-          live_p[l] = recursion_unsigned(live_p[l], z * z, k);
-          live_a[l] = recursion_signed(live_a[l], z, k);
-          check_accumulator(live_p[l], "P", l);
-          for (int lag = 0; lag < 3; lag++) begin
-            if (!block) live_c[l][lag] = recursion_unsigned(live_c[l][lag], u[c][lag], k);
-            else if (live_count[g] < (64'sd1 <<< window.cfg.block_log2))
-              live_c[l][lag] += u[c][lag];
-            check_accumulator(live_c[l][lag], $sformatf("C_%0d", lag + 1), l);
-          end
-        end
-        if (live_count[g] < ELIGIBLE_MAX) live_count[g]++;
+        e.eligible[g] = t.valid && !t.disc && !clip_near;
+        if (e.eligible[g]) window.eligible[g]++;
       end
+      est_slots.push_back(e);
 
       if (n == window.last) begin
         window.gen   = t.gen;
@@ -1500,6 +1500,32 @@ package tic_model_pkg;
         windows.push_back(window);
       end
       if (taps.exists(n - 2)) taps.delete(n - 2);
+    endfunction
+
+    // Slot n taken by the estimators at edge n + 48, after the decision of the window that ends on
+    // slot n - 1: restart clear, sequencer clear, then the update
+    function void estimator_take(tic_est_slot e);
+      int k_size = k_of(e.mode);
+      int k = e.beta_k;
+      if (e.restart) restart_clear();
+      for (int g = 0; g < groups_of(e.mode); g++) if (e.clear[g]) sequencer_clear(e, g);
+      for (int g = 0; g < groups_of(e.mode); g++) begin
+        bit block = seq[e.mode][g].state == SEQ_ACQUIRE && !e.recursive;
+        if (!e.eligible[g]) continue;
+        for (int c = 0; c < k_size; c++) begin
+          int l = g * k_size + c;
+          longint z = longint'(e.z[l]);
+          live_p[l] = recursion_unsigned(live_p[l], z * z, k);
+          live_a[l] = recursion_signed(live_a[l], z, k);
+          check_accumulator(live_p[l], "P", l);
+          for (int lag = 0; lag < 3; lag++) begin
+            if (!block) live_c[l][lag] = recursion_unsigned(live_c[l][lag], e.u[l][lag], k);
+            else if (live_count[g] < (64'sd1 <<< e.block_log2)) live_c[l][lag] += e.u[l][lag];
+            check_accumulator(live_c[l][lag], $sformatf("C_%0d", lag + 1), l);
+          end
+        end
+        if (live_count[g] < ELIGIBLE_MAX) live_count[g]++;
+      end
     endfunction
 
     // Decision at edge E + 48: qualification, commit or restore, loops, solver and tracker
@@ -1571,7 +1597,7 @@ package tic_model_pkg;
               if (seq[w.mode][g].settled >= w.cfg.acq_settled) begin
                 seq[w.mode][g].state = SEQ_ACQUIRE;
                 seq[w.mode][g].phase = PHASE_CLEAR;
-                seq[w.mode][g].clear_after = -1;
+                seq[w.mode][g].clear_from = -1;
                 seq[w.mode][g].passes = 0;
               end
             end
@@ -1581,12 +1607,13 @@ package tic_model_pkg;
                 com_count[g] >= (64'sd1 <<< w.cfg.block_log2)) begin
               if (!present || !solve_pass(w, g)) begin
                 seq[w.mode][g].phase = PHASE_CLEAR;
-                seq[w.mode][g].clear_after = -1;
+                seq[w.mode][g].clear_from = -1;
               end
             end
           end
           default: begin
-            if (w.loops_ran[g] && com_count[g] >= (64'sd1 <<< (w.cfg.beta_k + 2)))
+            if (w.loops_ran[g] && !seq[w.mode][g].wait_clear &&
+                com_count[g] >= (64'sd1 <<< (w.cfg.beta_k + 2)))
               track_update(w, g);
           end
         endcase
@@ -1829,7 +1856,7 @@ package tic_model_pkg;
     function void repeat_pass(int m, int g);
       if (seq[m][g].state != SEQ_ACQUIRE) return;
       seq[m][g].phase = PHASE_CLEAR;
-      seq[m][g].clear_after = -1;
+      seq[m][g].clear_from = -1;
     endfunction
 
     // Acceptance of the request of edge k, decided on the state after slot k - 1 and taking
@@ -1944,9 +1971,10 @@ package tic_model_pkg;
           if (seq[m][g].state == SEQ_ACQUIRE && seq[m][g].phase == PHASE_LANDING) begin
             seq[m][g].passes++;
             seq[m][g].phase = PHASE_CLEAR;
-            seq[m][g].clear_after = land_next;
+            seq[m][g].clear_from = land_next;
             if (seq[m][g].passes >= event_passes) begin
               seq[m][g].state = SEQ_TRACK;
+              seq[m][g].wait_clear = 1;
               seq[m][g].track_count = 0;
               seq[m][g].learn_count = 0;
               for (int c = 0; c < k_of(m); c++) learner_clear(m, g * k_of(m) + c);
@@ -1958,7 +1986,7 @@ package tic_model_pkg;
           for (int g = 0; g < groups_of(m); g++)
           if (land_next_groups[g] && seq[m][g].state == SEQ_TRACK) begin
             seq[m][g].phase = PHASE_CLEAR;
-            seq[m][g].clear_after = land_next;
+            seq[m][g].clear_from = land_next;
           end
           for (int l = 0; l < M; l++) begin
             int ref_lane = (l / k_of(m)) * k_of(m) + event_ref % k_of(m);
@@ -1995,6 +2023,9 @@ package tic_model_pkg;
     // Plane work at edge t before slot t is decided
     function void plane_before_slot(longint t);
       slot_followups(t);
+      while (est_slots.size() > 0 && est_slots[0].n + ESTIMATOR_EDGE <= t) begin
+        estimator_take(est_slots.pop_front());
+      end
       foreach (windows[i]) begin
         if (windows[i].last + DECIDE_EDGE == t) decide_window(windows[i]);
       end

@@ -2962,9 +2962,9 @@ package tic_tests_pkg;
       return int'($signed(data[n][16*l+:16]));
     endfunction
 
-    // Eligibility of slot n for the lanes lo to hi, in a window that starts on slot window_first
-    function bit eligible(longint n, longint window_first, int lo, int hi);
-      if (n - window_first < 32 || !valid[n] || disc[n]) return 0;
+    // Eligibility of slot n for the lanes lo to hi
+    function bit eligible(longint n, int lo, int hi);
+      if (!valid[n] || disc[n]) return 0;
       for (longint m = n - 1; m <= n + 1; m++)
       for (int l = lo; l <= hi; l++) if (clip.exists(m) && clip[m][l]) return 0;
       return 1;
@@ -3412,7 +3412,7 @@ package tic_tests_pkg;
         longint clipped = 0;
         expected[g] = 0;
         for (longint n = first; n <= w.last; n++) begin
-          if (probe.eligible(n, first, lo, hi)) expected[g]++;
+          if (probe.eligible(n, lo, hi)) expected[g]++;
           if (((probe.clip[n] >> lo) & ((LANES'(1) << channels()) - LANES'(1))) != 0) clipped++;
         end
         note($sformatf(
@@ -3639,7 +3639,7 @@ package tic_tests_pkg;
           a[l] = 0;
         end
         for (longint n = first; n < first + window_size; n++) begin
-          if (!probe.eligible(n, first, g * k, g * k + k - 1)) continue;
+          if (!probe.eligible(n, g * k, g * k + k - 1)) continue;
           count++;
           for (int l = g * k; l < g * k + k; l++) begin
             longint zv = longint'(probe.z(n, l));
@@ -3755,7 +3755,7 @@ package tic_tests_pkg;
         mean_u[lag-1] = sum / real'(count);
       end
       while (slot_now() % 256 < 100 || slot_now() % 256 > 180) wait_slots(1);
-      eligible = (slot_now() / 256) * 224;
+      eligible = (slot_now() / 256) * 256;
       snapshot_all(value);
       for (int lag = 0; lag < 3; lag++) begin
         real want = 65536.0 * mean_u[lag] * (1.0 - $exp(-real'(eligible) / 1048576.0));
@@ -3887,7 +3887,7 @@ package tic_tests_pkg;
       for (int l = 0; l < LANES; l++) if (later[3][l] != value[3][l]) same = 0;
       check(!same, "a new snapshot holds the newer committed state");
       switch_mode_now(1);
-      wait_slots(40);
+      wait_slots(int'(ESTIMATOR_EDGE) + 16);
       snapshot_all(value);
       same = 1;
       for (int q = 0; q < 5; q++) for (int l = 0; l < LANES; l++) if (value[q][l] != 0) same = 0;
