@@ -278,6 +278,8 @@ module tic_solve
   end
 
   // NOISE TERM AND CLAMP
+  // C_1 is read one channel per cycle after the start and is not held here. tic_msd presents C as
+  // the last decision left it, which no clear or restart changes before the next decision.
   logic signed [EXCESS_W-1:0] excess;
 
   always_ff @(posedge clk_i) begin
@@ -608,7 +610,16 @@ module tic_solve
   `define TIC_SOLVE_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
+  acc_t [LANES-1:0] msd_lag1;
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      msd_lag1[l] = msd_i.msd[l][0];
+    end
+  end
+
   `TIC_SOLVE_ASSERT(a_start_known, !$isunknown(req_i.start))
+  // C_1 read as it stood at the read point
+  `TIC_SOLVE_ASSERT(a_msd_stable_in_roots, root_issue_q |-> $stable(msd_lag1))
   `TIC_SOLVE_ASSERT(a_start_when_idle, req_i.start |-> phase_q == PHASE_IDLE)
   `TIC_SOLVE_ASSERT(a_track_request_known, !$isunknown(track_div_i.valid))
   `TIC_SOLVE_ASSERT(a_done_known, !$isunknown(result_o.done))

@@ -434,6 +434,9 @@ module tic_track
 
   `TIC_TRACK_ASSERT(a_start_known, !$isunknown(req_i.start))
   `TIC_TRACK_ASSERT(a_start_when_idle, req_i.start |-> !busy_q || result_o.done)
+  // Committed state read as it stood at the read point
+  `TIC_TRACK_ASSERT(a_state_stable_while_busy, busy_q && !result_o.done |-> $stable({msd_i.msd,
+                                                                                     og_i.power}))
   `TIC_TRACK_ASSERT(a_response_known, !$isunknown(div_i.valid))
   `TIC_TRACK_ASSERT(a_kappa_before_stream, kappa_issue_q |-> !op_valid)
   `TIC_TRACK_ASSERT(a_done_pulse, result_o.done |=> !result_o.done)

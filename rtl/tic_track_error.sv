@@ -31,6 +31,7 @@ module tic_track_error
   localparam int unsigned CHUNKS = (PAIR_W + CHUNK_W - 1) / CHUNK_W;
   localparam int unsigned PART_W = DIV_QUO_W + CHUNK_W;
   localparam int unsigned SCALED_W = DIV_QUO_W + PAIR_W - KAPPA_FRAC;  // (kL pair) >> 18
+  localparam int unsigned LOWER_W = PART_W + 1;  // two lower chunks of the product, >> 18
   localparam int unsigned DEV_W = SCALED_W + 1;  // D_L
   localparam int unsigned DELTA_W = DEV_W + 1;
   localparam int unsigned SLICE_W = 20;  // delta slices of the weight products
@@ -46,6 +47,8 @@ module tic_track_error
   typedef logic [PAIR_W-1:0] pair_t;
   typedef logic [PART_W-1:0] part_t;
   typedef logic [SCALED_W-1:0] scaled_t;
+  typedef logic [LOWER_W-1:0] lower_t;
+  typedef logic [DIV_QUO_W-1:0] kappa_t;
   typedef logic signed [DEV_W-1:0] dev_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [TRACK_COEF_W+SLICE_W:0] slice_product_t;
@@ -76,10 +79,16 @@ module tic_track_error
   slot_t                                       pair_slot_q;
   acc_t           [     LAGS-1:0]              pair_msd_q;
   pair_t          [     LAGS-1:0]              pair_q;
+  kappa_t         [     LAGS-1:0]              pair_kappa_q;  // kL of the slot's group
   logic                                        part_valid_q;
   slot_t                                       part_slot_q;
   acc_t           [     LAGS-1:0]              part_msd_q;
   part_t          [     LAGS-1:0][ CHUNKS-1:0] part_q;
+  logic                                        lower_valid_q;
+  slot_t                                       lower_slot_q;
+  acc_t           [     LAGS-1:0]              lower_msd_q;
+  lower_t         [     LAGS-1:0]              lower_q;
+  part_t          [     LAGS-1:0]              upper_q;  // top chunk of the product
   logic                                        scaled_valid_q;
   slot_t                                       scaled_slot_q;
   acc_t           [     LAGS-1:0]              scaled_msd_q;
@@ -95,6 +104,9 @@ module tic_track_error
   logic                                        slice_valid_q;
   channel_t                                    slice_slot_q;
   slice_product_t [   SLICES-1:0][WEIGHTS-1:0] slice_q;
+  logic                                        half_valid_q;
+  channel_t                                    half_slot_q;
+  slice_sum_t     [   SLICES-1:0][        1:0] half_q;  // first and last three weights
   logic                                        sum_valid_q;
   channel_t                                    sum_slot_q;
   slice_sum_t     [   SLICES-1:0]              sum_q;
@@ -121,10 +133,12 @@ module tic_track_error
       fetch_valid_q     <= 1'b0;
       pair_valid_q      <= 1'b0;
       part_valid_q      <= 1'b0;
+      lower_valid_q     <= 1'b0;
       scaled_valid_q    <= 1'b0;
       window_valid_q    <= 1'b0;
       delta_valid_q     <= 1'b0;
       slice_valid_q     <= 1'b0;
+      half_valid_q      <= 1'b0;
       sum_valid_q       <= 1'b0;
       error_valid_q     <= 1'b0;
       magnitude_valid_q <= 1'b0;
@@ -134,11 +148,13 @@ module tic_track_error
       fetch_valid_q     <= slot_valid_i;
       pair_valid_q      <= fetch_valid_q;
       part_valid_q      <= pair_valid_q;
-      scaled_valid_q    <= part_valid_q;
+      lower_valid_q     <= part_valid_q;
+      scaled_valid_q    <= lower_valid_q;
       window_valid_q    <= scaled_valid_q;
       delta_valid_q     <= window_valid_q && window_slot_q.emit;
       slice_valid_q     <= delta_valid_q;
-      sum_valid_q       <= slice_valid_q;
+      half_valid_q      <= slice_valid_q;
+      sum_valid_q       <= half_valid_q;
       error_valid_q     <= sum_valid_q;
       magnitude_valid_q <= error_valid_q;
       scaled_e_valid_q  <= magnitude_valid_q;
@@ -160,40 +176,43 @@ module tic_track_error
     if (fetch_valid_q) begin
       earlier_power_q <= {earlier_power_q[LAGS-2:0], fetch_power_q};
     end
-    pair_slot_q <= fetch_slot_q;
-    pair_msd_q  <= fetch_msd_q;
+    pair_slot_q  <= fetch_slot_q;
+    pair_msd_q   <= fetch_msd_q;
+    pair_kappa_q <= kappa_i[fetch_slot_q.group];
     for (int unsigned lag = 0; lag < LAGS; lag++) begin
       pair_q[lag] <= pair_t'(fetch_power_q) + pair_t'(earlier_power_q[lag]);
     end
   end
 
   // KAPPA PRODUCTS
-  // kL (P(c) + P(c - L)) is 26 x 49 bits, taken as three 26 x 18 products. The chunks are as wide as
-  // the shift that follows, so only the lowest product reaches below it and its low bits drop exactly.
+  // kL (P(c) + P(c - L)) is 26 x 49 bits, taken as three 26 x 18 products and summed over two stages.
+  // The chunks are as wide as the shift that follows, so only the lowest product reaches below it and
+  // its low bits drop exactly.
   always_ff @(posedge clk_i) begin
     part_slot_q <= pair_slot_q;
     part_msd_q  <= pair_msd_q;
     for (int unsigned lag = 0; lag < LAGS; lag++) begin
       for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-        part_q[lag][chunk] <= part_t'(kappa_i[pair_slot_q.group][lag]) *
+        part_q[lag][chunk] <= part_t'(pair_kappa_q[lag]) *
             part_t'(CHUNK_W'(pair_q[lag] >> (chunk * CHUNK_W)));
       end
     end
   end
 
-  function automatic scaled_t scaled_of(part_t [CHUNKS-1:0] parts);
-    scaled_t sum = scaled_t'(parts[0][PART_W-1:KAPPA_FRAC]);
-    for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
-      sum += scaled_t'(parts[chunk]) << ((chunk - 1) * CHUNK_W);
+  always_ff @(posedge clk_i) begin
+    lower_slot_q <= part_slot_q;
+    lower_msd_q  <= part_msd_q;
+    for (int unsigned lag = 0; lag < LAGS; lag++) begin
+      lower_q[lag] <= lower_t'(part_q[lag][0][PART_W-1:KAPPA_FRAC]) + lower_t'(part_q[lag][1]);
+      upper_q[lag] <= part_q[lag][2];
     end
-    return sum;
-  endfunction
+  end
 
   always_ff @(posedge clk_i) begin
-    scaled_slot_q <= part_slot_q;
-    scaled_msd_q  <= part_msd_q;
+    scaled_slot_q <= lower_slot_q;
+    scaled_msd_q  <= lower_msd_q;
     for (int unsigned lag = 0; lag < LAGS; lag++) begin
-      scaled_q[lag] <= scaled_of(part_q[lag]);
+      scaled_q[lag] <= scaled_t'(lower_q[lag]) + (scaled_t'(upper_q[lag]) << CHUNK_W);
     end
   end
 
@@ -234,11 +253,19 @@ module tic_track_error
   end
 
   always_ff @(posedge clk_i) begin
-    sum_slot_q <= slice_slot_q;
+    half_slot_q <= slice_slot_q;
     for (int unsigned s = 0; s < SLICES; s++) begin
-      sum_q[s] <= slice_sum_t'(slice_q[s][0]) + slice_sum_t'(slice_q[s][1]) +
-          slice_sum_t'(slice_q[s][2]) + slice_sum_t'(slice_q[s][3]) +
-          slice_sum_t'(slice_q[s][4]) + slice_sum_t'(slice_q[s][5]);
+      for (int unsigned h = 0; h < 2; h++) begin
+        half_q[s][h] <= slice_sum_t'(slice_q[s][3*h]) + slice_sum_t'(slice_q[s][3*h+1]) +
+            slice_sum_t'(slice_q[s][3*h+2]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_slot_q <= half_slot_q;
+    for (int unsigned s = 0; s < SLICES; s++) begin
+      sum_q[s] <= half_q[s][0] + half_q[s][1];
     end
   end
 
@@ -294,6 +321,10 @@ module tic_track_error
   // Only the powers and MSDs of the stream lane are used here, and e keeps the integer bits.
   logic unused_state;
   assign unused_state = ^{msd_i.count, msd_i.valid, og_i.mean, full[WEIGHT_FRAC-1:0]};
+
+  if (CHUNKS != 3) begin : gen_chunks_unexpected
+    $error("tic_track_error: the kappa product sum expects three chunks");
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -18,6 +18,7 @@ module tic_track_ring
 
   localparam int unsigned Y_W = DIV_QUO_W;  // y(m), signed
   localparam int unsigned SUM_W = 44;  // prefix sums and means of one group
+  localparam int unsigned S1_W = Y_W + LANE_W + 2;  // S1(m), K terms of y' below 2^26
   localparam int unsigned RING_W = 40;  // S2(m) and r(m)
   localparam int unsigned PAIR_W = RING_W + 1;  // r(m - i) + r(m + i)
   localparam int unsigned LOW_W = 21;  // pair bits below the high half of the filter products
@@ -40,6 +41,7 @@ module tic_track_ring
 
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [S1_W-1:0] s1_t;
   typedef logic signed [RING_W-1:0] ring_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -119,8 +121,8 @@ module tic_track_ring
   // Stream
   item_t item_q;
   logic [2:1] forward_valid_q;
-  sum_t forward_y_q;
-  sum_t forward_s1_q;
+  s1_t forward_y_q;  // y'(m)
+  s1_t forward_s1_q;
   sum_t forward_s2_q;
   logic [2:1] forward_first_q;
   ring_t first_s2_q;  // S2(0), item K + 3
@@ -425,13 +427,13 @@ module tic_track_ring
   always_ff @(posedge clk_i) begin
     forward_first_q <= {forward_first_q[1], item_q == '0};
     if (state_q == RING_STREAM && item_q <= item_t'(mask)) begin
-      forward_y_q <= sum_t'(y_q[lane_of(dual_q, group_q, lane_idx_t'(item_q))]) - mean_y_q;
+      forward_y_q <= s1_t'(y_q[lane_of(dual_q, group_q, lane_idx_t'(item_q))]) - s1_t'(mean_y_q);
     end
     if (forward_valid_q[1]) begin
       forward_s1_q <= (forward_first_q[1] ? '0 : forward_s1_q) + forward_y_q;
     end
     if (forward_valid_q[2]) begin
-      forward_s2_q <= (forward_first_q[2] ? '0 : forward_s2_q) + forward_s1_q - mean_s1_q;
+      forward_s2_q <= (forward_first_q[2] ? '0 : forward_s2_q) + sum_t'(forward_s1_q) - mean_s1_q;
     end
     if (item_q == item_t'(3)) begin
       first_s2_q <= ring_t'(forward_s2_q);
@@ -584,6 +586,10 @@ module tic_track_ring
   `TIC_TRACK_RING_ASSERT(
       a_ring_closes,
       state_q == RING_STREAM && item_q == item_t'(mask) + item_t'(3) |-> ring_t'(forward_s2_q) == ring_t'(prime_s2_q[0]))
+  // y' and S1 are kept narrow, which holds while the mean of y lies in the range of y.
+  `TIC_TRACK_RING_ASSERT(
+      a_mean_y_fits,
+      state_q == RING_STREAM |-> mean_y_q >= -(sum_t'(1) <<< (Y_W - 1)) && mean_y_q < (sum_t'(1) <<< (Y_W - 1)))
   `TIC_TRACK_RING_ASSERT(
       a_r_fits, state_q == RING_STREAM |-> (mean_s2_q - item_s2) != {1'b1, {(RING_W - 1) {1'b0}}})
 
