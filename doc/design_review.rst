@@ -201,14 +201,17 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
        step error and learns half the true step, or a negative one.
      - A channel learns only when the trend of d_m - d_ref over the previous period is below step / 8,
        and that trend is subtracted from the observation. Learned steps are clamped to the step range.
-     - No top-level test yet (known issue).
+     - ``track_learn_single`` and ``track_learn_dual`` (steps 10% to 20% off, three events per channel,
+       every learned step moves toward the true one and stays in range).
    * - C4
      - high
      - A loop gain that halves for ever stops the tracker after about 1,200 windows, a calibration reset
        does not restart the count, and a long freeze keeps counting.
      - The gain stops at TRACK_FLOOR, the tracker keeps 8 fraction bits of d per mode, a calibration reset
        returns the mode to SETTLE with zero counts, and freeze holds every count.
-     - ``cal_midway`` (calibration reset in mid-convergence). A drift ramp and a long freeze have no test yet (known issue).
+     - ``cal_midway`` (calibration reset in mid-convergence), ``track_drift_single`` and ``track_drift_dual``
+       (a 0.002 Ts ramp followed within the bound of the floor gain, then a freeze of 2^15 slots that
+       holds every count and coefficient, and a release at the same gain).
    * - C5
      - high
      - A mode switch while a pass is in the solver let the pass land as an event on the new mode.
@@ -220,4 +223,5 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
      - low
      - v = C - 2 sigma^2 compared a per-sample noise term with an accumulated C.
      - The noise term is scaled by 2^b in block mode and by 2^16 in recursive mode.
-     - The testbench solver of ``cal_experiment1`` uses the scaled term. No run with a non-zero sigma^2 is in the list yet (known issue).
+     - ``acq_sigma2`` (EST_SIGMA2 at the converter noise, block and recursive mode, ACQ_EST bit for bit
+       against the model, and closer to the true skews than without the term).

@@ -18,8 +18,10 @@
 //   SRC_WHITE   white Gaussian noise, drawn fresh at every instant
 //   SRC_SILENCE zero
 // noise_rms adds white converter noise per conversion. Clipping bursts scale the input of every
-// group by a gain over a range of slots. effective_skew(p) and channel_skew(l) give the sampling
-// error left after the landed codes, which is what the block's skew estimates should approach.
+// group by a gain over a range of slots. A drift ramps skew[p] by drift_rate[p] Ts on every slot
+// from drift_first to drift_last (none by default). effective_skew(p) and channel_skew(l) give the
+// sampling error left after the landed codes, which is what the block's skew estimates should
+// approach.
 //
 // Band-limited noise: white Gaussian noise at rate fs through a 193-tap Kaiser lowpass (beta 8.6,
 // cutoff at the band edge, -6 dB there, scaled to unit power gain), then evaluated at each skewed
@@ -49,6 +51,9 @@ class tic_frontend;
   real step_error[LANES];  // relative error of the true trim step
   real step_nominal;  // Ts
   real noise_rms;  // LSB
+  real drift_rate[LANES];  // Ts per slot
+  longint drift_first;
+  longint drift_last;
   int unsigned code[LANES];  // landed trim code
   int unsigned settle;  // S
 
@@ -103,7 +108,10 @@ class tic_frontend;
       offset[p] = 0.0;
       step_error[p] = 0.0;
       code[p] = int'(TRIM_RESET);
+      drift_rate[p] = 0.0;
     end
+    drift_first = 0;
+    drift_last  = -1;
     for (int g = 0; g < GROUPS; g++) begin
       source[g] = SRC_SILENCE;
       gauss_rms[g] = 0.0;
@@ -171,6 +179,13 @@ class tic_frontend;
     bursts.push_back('{slot: first_slot, length: length, gain: scale});
   endfunction
 
+  // Ramp the skew of lane p by rate[p] Ts per slot on slots first_slot to last_slot
+  function void set_drift(real rate[LANES], longint first_slot, longint last_slot);
+    drift_rate  = rate;
+    drift_first = first_slot;
+    drift_last  = last_slot;
+  endfunction
+
   // Uniform mismatch within the given bounds on every physical lane
   function void randomize_mismatch(real skew_max, real gain_max, real offset_max,
                                    real step_error_max);
@@ -235,6 +250,9 @@ class tic_frontend;
       void'(landings.pop_front());
     end
     burst = burst_scale(slot);
+    if (slot >= drift_first && slot <= drift_last) begin
+      for (int p = 0; p < LANES; p++) skew[p] = skew[p] + drift_rate[p];
+    end
 
     k = channels();
     for (int p = 0; p < LANES; p++) logical_of[p] = -1;
