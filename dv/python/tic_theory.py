@@ -43,6 +43,27 @@ WINDOW = 256
 BETA_SHIFT = 8
 LEAK = 2.0**-4
 
+# TRACKING LOOP AS THE BLOCK RUNS IT (doc/interface.rst, Tracking; register values in 2^-20 Ts)
+LOOP_SETTINGS = {"reset": (4, 12, 8), "tuned": (1, 12, 12)}  # TRACK_INIT, TRACK_FLOOR, BETA_K
+LOOP_WINDOW_LOG2 = 8
+LOOP_SETTLED = 16  # ACQ_SETTLED windows
+LOOP_PASSES = 3
+LOOP_BLOCK_LOG2 = 13
+STEP_NOMINAL = 2097 / 2**20
+TRIM_THRESHOLD = 3146 / 2**20
+SKEW_LIMIT = 31457 / 2**20
+TONE_AMPLITUDE = 1800.0
+LOOP_TONES = (0.22, 0.23, 0.24)
+LOOP_STEP_ERRORS = (-0.2, 0.2)
+LOOP_SEEDS = tuple(range(1, 21))
+LOOP_LANES = {4: 8, 8: 8, 16: 32, 32: 32}  # M of the build that runs each K
+# Weights w(1,0), w(1,1), w(2,0), w(2,1), w(3,0), w(3,1) of the estimator notes, 0.2 fs Gaussian set
+NOTE_WEIGHTS = {
+    8: (1.0, 0.852, -0.559, -0.159, 0.134, 0.003),
+    16: (1.0, 0.849, -0.537, -0.107, 0.104, -0.006),
+    32: (1.0, 0.869, -0.543, -0.130, 0.111, 0.000),
+}
+
 # SEARCH
 STABLE_FLOOR = 0.1  # slowest mode of any tone against the lag-1 tracker
 STABLE_CEILING = 10.0
@@ -862,6 +883,259 @@ def monte_carlo_section(fixed, searched, recommended_name, model, workers):
     return measured
 
 
+# TRACKING LOOP
+
+
+def schedule_shift(count, init, floor):
+    """Loop gain 2^-s after count updates, s = min(TRACK_INIT + floor(log2(count + 1)), TRACK_FLOOR)."""
+    return min(init + int(np.floor(np.log2(count + 1))), floor)
+
+
+def modal_loop_gains(variant, taps, ways, model):
+    """Share of a skew pattern that one update at 2^-s = 1 removes, per spatial mode, after ring solve and filter."""
+    forms, half = stencil_forms(variant.elements, model, variant.blind)
+    skew, _ = sensitivities(forms, half, ways, model)
+    nus = 2 * np.pi * np.arange(1, ways) / ways
+    response = taps[0] + sum(2 * taps[k] * np.cos(k * nus) for k in range(1, len(taps)))
+    return np.real(skew @ variant.weights) / model.msd() * response / (2.0 - 2.0 * np.cos(nus))
+
+
+def mode_residual(gains, init, floor, beta_k, windows, window_log2=LOOP_WINDOW_LOG2):
+    """Error left per mode after tracking for a number of windows, with the recursive estimate lagging the
+    error (eq. (11) over every slot, read once per window) and the first update after 2^min(k + 2, 17) slots."""
+    gains = np.asarray(gains, float)
+    hold = (1.0 - 2.0**-beta_k) ** (1 << window_log2)
+    error = np.ones_like(gains)
+    state = np.zeros_like(gains)
+    weight = 0.0
+    updates = 0
+    for index in range(windows):
+        state = hold * state + (1.0 - hold) * gains * error
+        weight = hold * weight + (1.0 - hold)
+        if (index + 1) << window_log2 >= 1 << min(beta_k + 2, 17):
+            error = error - 2.0 ** -schedule_shift(updates, init, floor) * state / weight
+            updates += 1
+    return error
+
+
+def loop_gain_section():
+    """Design review row C1: smallest and largest modal loop gain over the tone range, and the error left."""
+    model = gaussian_model()
+    tones = np.arange(0.02, 0.2401, 0.005)
+    pass_windows = (1 << LOOP_BLOCK_LOG2 >> LOOP_WINDOW_LOG2) + 3
+    tracking = (FRAMES >> LOOP_WINDOW_LOG2) - LOOP_SETTLED - LOOP_PASSES * pass_windows
+    print("Tracking loop: modal loop gain per update at 2^-s = 1, after ring solve and filter (Gaussian input, and")
+    print(f"the smallest and largest over tones 0.02 to 0.24 fs), and the error each mode keeps after {tracking}")
+    print(f"windows ({FRAMES} frames less settling and {LOOP_PASSES} passes)")
+    for name, weights in [("lag 1 (reset weights and filter)", None)] + [
+        ("estimator notes, 0.2 fs Gaussian set", NOTE_WEIGHTS)
+    ]:
+        for ways in WAYS:
+            if weights is None:
+                variant = Variant(name, [(1, 0)], [1.0], True)
+                taps = np.array([1.0, 0.0, 0.0])
+            elif ways in weights:
+                variant = Variant(name, stencil_elements(3, 2), weights[ways], True)
+                evaluate_variant(variant, ways, model)
+                taps = ring_taps(variant, ways)
+            else:
+                continue
+            gauss = modal_loop_gains(variant, taps, ways, model)
+            per_tone = np.array([modal_loop_gains(variant, taps, ways, InputModel(freq=freq)) for freq in tones])
+            if weights is None:
+                # a lag-1 imbalance solved on the ring gives omega cot(omega / 2) of a tone in every mode
+                omega = 2 * np.pi * tones[:, None]
+                check(np.allclose(per_tone, omega / np.tan(omega / 2), rtol=2e-3), "lag-1 modal gain on tones")
+            kept = []
+            for label, (init, floor, beta_k) in LOOP_SETTINGS.items():
+                left = mode_residual(np.concatenate([gauss, per_tone.ravel()]), init, floor, beta_k, tracking)
+                kept.append(f"{label} {np.abs(left).max():.3f}")
+            print(
+                f"  {name}, K = {ways:2d}: Gaussian {gauss.min():.3f} to {gauss.max():.3f}, "
+                f"tones {per_tone.min():.3f} to {per_tone.max():.3f}; largest error kept: " + ", ".join(kept)
+            )
+    print()
+
+
+def odd_bin(freq, points=8192):
+    return (int(np.floor(freq * points + 0.5)) | 1) / points
+
+
+def tone_window(freq, phase, first, skews, fine):
+    """Corrected tone frames first - 1 to first + count - 1 (the first one is context), with the skews and fine
+    corrections given per frame (rows first - 2 to first + count)."""
+    frames, ways = skews.shape
+    index = np.arange(first - 2, first - 2 + frames)[:, None]
+    instants = index * ways + np.arange(ways)[None, :] + skews
+    values = TONE_AMPLITUDE * np.sin(2 * np.pi * freq * instants + phase)
+    stream = values.ravel()[ways - D_REACH : frames * ways - ways + D_REACH]
+    corrected = skew_correct(stream, fine[1:-1].ravel())
+    return corrected.reshape(frames - 2, ways)
+
+
+def image_spur(residual, freq):
+    """Worst interleaving image of a tone from the sampling errors left, dBc."""
+    ways = len(residual)
+    spectrum = np.abs(np.fft.fft(residual - residual.mean()))[1:]
+    return 20 * np.log10(max(2 * np.pi * freq * spectrum.max() / ways, 1e-12))
+
+
+def tone_tracking(ways, freq, seed, step_error, settings):
+    """Blind calibration of one group on a tone, gains and offsets known: settling, acquisition passes split into trim
+    codes and fine skews with a wrong true step, then the lag-1 tracker of the specification with its gain schedule,
+    tracking events, landings and clears. Returns the final sampling errors and counts."""
+    init, floor, beta_k = settings
+    lanes = LOOP_LANES[ways]
+    window = 1 << LOOP_WINDOW_LOG2
+    rng = np.random.default_rng([seed, ways])
+    skews = rng.uniform(-0.06, 0.06, ways)
+    phase = rng.uniform(0.0, 2 * np.pi)
+    step_true = STEP_NOMINAL * (1.0 + step_error * rng.choice([-1.0, 1.0], ways) * rng.uniform(0.5, 1.0, ways))
+    step_true[0] = STEP_NOMINAL * (1.0 + step_error)
+    code = np.zeros(ways)
+    fine = np.zeros(ways)
+
+    def effective():
+        return skews - code * step_true
+
+    # SETTLING AND ACQUISITION
+    slot = LOOP_SETTLED * window
+    for _ in range(LOOP_PASSES):
+        count = 1 << LOOP_BLOCK_LOG2
+        slot += 2 * window
+        rows = count + 3
+        data = tone_window(freq, phase, slot, np.tile(effective(), (rows, 1)), np.tile(fine, (rows, 1)))
+        estimate, _ = solve_skews(pair_squares(data).mean(0), 0.0)
+        slot += count + window
+        target = fine + estimate
+        moves = np.sign(target) * np.floor((np.abs(target) + STEP_NOMINAL / 2) / STEP_NOMINAL)
+        moves[0] = 0.0
+        moved = np.clip(code + moves, -64, 63) - code
+        fine = np.where(np.arange(ways) == 0, fine, np.clip(target - moved * STEP_NOMINAL, -SKEW_LIMIT, SKEW_LIMIT))
+        code = code + moved
+    slot = (slot // window + 1) * window
+    start_error = effective() - fine
+
+    # TRACKING
+    hold_slots = 1 << min(beta_k + 2, 17)
+    beta = 2.0**-beta_k
+    msd = np.zeros(ways)
+    seen = 0
+    updates = 0
+    events = 0
+    changes = []  # (slot, new codes or None, new fine skews)
+    clear_at = None
+    while slot + window <= FRAMES:
+        if clear_at is not None and slot >= clear_at:
+            msd[:] = 0.0
+            seen = 0
+            clear_at = None
+        eff_rows = np.tile(effective(), (window + 3, 1))
+        fine_rows = np.tile(fine, (window + 3, 1))
+        due = sorted((change for change in changes if change[0] < slot + window), key=lambda change: change[0])
+        changes = [change for change in changes if change[0] >= slot + window]
+        for when, new_code, new_fine in due:
+            if new_code is not None:
+                code = new_code
+                clear_at = -(-when // window) * window
+            fine = new_fine
+            eff_rows[when - slot + 2 :] = effective()
+            fine_rows[when - slot + 2 :] = fine
+        squares = pair_squares(tone_window(freq, phase, slot, eff_rows, fine_rows))
+        msd = recursive_mean(squares, beta, msd)
+        seen = min(seen + window, 1 << 17)
+        last = slot + window - 1
+        slot += window
+        pending = any(change[1] is not None and change[0] > last + 48 for change in changes)
+        if seen < hold_slots or pending:
+            continue
+
+        # update on the window's committed state, written back at E + 160 + 2M
+        error = (msd - np.roll(msd, -1)) / msd.mean()
+        shift = schedule_shift(updates, init, floor)
+        updated = np.clip(fine + 2.0**-shift * ring_solve(error) - fine.mean() / 16.0, -SKEW_LIMIT, SKEW_LIMIT)
+        updates += 1
+        changes.append((last + 160 + 2 * lanes, None, updated))
+
+        # tracking event, landing at request + TRIM_PREP + settling
+        move = np.where(np.abs(updated) > TRIM_THRESHOLD, np.sign(updated), 0.0)
+        move[0] = 0.0
+        move[(code + move > 63) | (code + move < -64)] = 0.0
+        if np.any(move):
+            events += 1
+            new_code = np.clip(code + move, -64, 63)
+            changes.append((last + 168 + 4 * lanes, new_code, updated - (new_code - code) * STEP_NOMINAL))
+    residual = effective() - fine
+    return start_error, residual, updates, events
+
+
+def tone_tracking_task(arguments):
+    ways, freq, seed, step_error, settings = arguments
+    return arguments, tone_tracking(ways, freq, seed, step_error, settings)
+
+
+def mode_amplitudes(residual):
+    """RMS over the channels of each spatial mode of a skew pattern, modes 1 to K/2."""
+    ways = len(residual)
+    spectrum = np.abs(np.fft.fft(residual - residual.mean())) / ways
+    folded = spectrum[1 : ways // 2 + 1] * np.sqrt(2.0)
+    folded[-1] /= np.sqrt(2.0)
+    return folded
+
+
+def loop_tone_section(workers, ways_list=(32, 16, 8, 4)):
+    """Design review row C1: the lag-1 tracker in closed loop on tones 0.22 to 0.24 fs with the trim step 20% off."""
+    print(f"Tracking loop on tones, {len(LOOP_SEEDS)} seeds of +-0.06 Ts skews, gains and offsets known, no noise,")
+    print("true steps off by up to the given error (seed-dependent sign, half to full size), step learning off")
+    tasks = [
+        (ways, odd_bin(freq), seed, error, settings)
+        for ways in ways_list
+        for freq in LOOP_TONES
+        for error in LOOP_STEP_ERRORS
+        for settings in LOOP_SETTINGS.values()
+        for seed in LOOP_SEEDS
+    ]
+    with Pool(workers) as pool:
+        outputs = pool.map(tone_tracking_task, tasks)
+    table = {}
+    for (ways, freq, seed, error, settings), (start, residual, updates, events) in outputs:
+        zero = np.zeros(ways)
+        table.setdefault((ways, settings), []).append(
+            (
+                image_spur(residual, freq),
+                image_spur(start, freq),
+                relative_rmse(residual, zero),
+                relative_rmse(start, zero),
+                updates,
+                events,
+                mode_amplitudes(start),
+                mode_amplitudes(residual),
+                freq,
+                seed,
+                error,
+            )
+        )
+    names = {value: key for key, value in LOOP_SETTINGS.items()}
+    for (ways, settings), rows in sorted(table.items()):
+        spurs = np.array([row[0] for row in rows])
+        worst = rows[int(np.argmax(spurs))]
+        start_modes = np.sqrt(np.mean([row[6] ** 2 for row in rows], 0))
+        end_modes = np.sqrt(np.mean([row[7] ** 2 for row in rows], 0))
+        start_rms = np.sqrt(np.mean([row[3] ** 2 for row in rows]))
+        end_rms = np.sqrt(np.mean([row[2] ** 2 for row in rows]))
+        print(
+            f"  K = {ways:2d}, {names[settings]} (TRACK_GAIN {settings[0]}/{settings[1]}, BETA_K {settings[2]}): "
+            f"worst image {spurs.max():.1f} dBc (tone {worst[8]:.4f} fs, seed {worst[9]}, "
+            f"step error {worst[10]:+.1f}), {np.sum(spurs > -70.0)} of {len(rows)} above -70 dBc; at tracking start "
+            f"{np.max([row[1] for row in rows]):.1f} dBc; RMS error {start_rms:.5f} -> {end_rms:.5f} Ts; "
+            f"updates {min(row[4] for row in rows)} to {max(row[4] for row in rows)}, "
+            f"events {min(row[5] for row in rows)} to {max(row[5] for row in rows)}"
+        )
+        kept = end_modes / np.maximum(start_modes, 1e-12)
+        print("    error kept per spatial mode 1 to K/2: " + " ".join(f"{value:.2f}" for value in kept))
+    print()
+
+
 # SANITY CHECK
 
 
@@ -941,9 +1215,15 @@ def main():
     parser = argparse.ArgumentParser(description="NumPy model of the blind skew estimator.")
     parser.add_argument("--quick", action="store_true", help="Experiment 1 and a short RMSE check only")
     parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--loop", action="store_true", help="the tracking loop sections only")
     args = parser.parse_args()
     start = time.time()
     try:
+        if args.loop:
+            loop_gain_section()
+            loop_tone_section(args.workers)
+            print(f"passed in {time.time() - start:.1f} s")
+            return 0
         experiment1()
         model = gaussian_model()
         sanity_section(model)
@@ -953,6 +1233,8 @@ def main():
             robustness_section(searched, [recommended_name, recommended_name + ", robust"])
             measured = monte_carlo_section(fixed, searched, recommended_name, model, args.workers)
             verdict_section(fixed, searched, measured, recommended_name)
+            loop_gain_section()
+            loop_tone_section(args.workers)
     except CheckError as error:
         print(f"FAILED: {error}", file=sys.stderr)
         return 1

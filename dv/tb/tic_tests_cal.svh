@@ -95,7 +95,6 @@ endclass
 // acquisition event is taken from the trim strobe, which the stream does not show. The front end
 // and the registers must not change while it runs, apart from what the sequence itself does.
 class tic_tap_model extends tic_pin_listener;
-  localparam int Blank = 32;
   localparam longint CountMax = longint'(1) << 17;
 
   // Configuration as written before the restart slot
@@ -317,8 +316,8 @@ class tic_tap_model extends tic_pin_listener;
     // Sample terms, sums and estimators
     for (int g = 0; g < groups; g++) begin
       bit eligible;
-      eligible = beat_valid[n] && !beat_user[n][LANES+g] && (n - window_start) >= longint'(Blank) &&
-            !group_clipped(n - 1, g) && !group_clipped(n, g) && !group_clipped(n + 1, g);
+      eligible = beat_valid[n] && !beat_user[n][LANES+g] && !group_clipped(n - 1, g) &&
+          !group_clipped(n, g) && !group_clipped(n + 1, g);
       if (group_clipped(n, g)) clips[g]++;
       for (int c = 0; c < channels; c++) begin
         int l = g * channels + c;
@@ -349,9 +348,10 @@ class tic_tap_model extends tic_pin_listener;
       if (eligible && count_live[g] < CountMax) count_live[g]++;
     end
 
-    // Window end. A clear at the next window start, edge n + 17, comes before this window's
-    // decision at edge n + 48.
+    // Window end. The decision takes the state after slot n, and a sequencer clear for the next
+    // window follows it before the estimators take slot n + 1.
     if (n == window_start + (longint'(1) << window_log2) - 1) begin
+      tic_window_record record = decide(n);
       for (int g = 0; g < groups; g++) begin
         if (clear_armed[g] && n + 1 > clear_after[g]) begin
           clear_armed[g] = 0;
@@ -359,14 +359,14 @@ class tic_tap_model extends tic_pin_listener;
           pass_active[g] = state[g] == 1;
         end
       end
-      decide(n);
+      keep_state(record);
       window_start = n + 1;
       window_index++;
       clear_sums();
     end
   endfunction
 
-  local function void decide(longint last);
+  local function tic_window_record decide(longint last);
     tic_window_record record = new();
     longint window = longint'(1) << window_log2;
     longint blocks = longint'(1) << block_log2;
@@ -459,6 +459,11 @@ class tic_tap_model extends tic_pin_listener;
       end
     end
 
+    return record;
+  endfunction
+
+  // Committed state and sequence as software reads them after the decision and any clear
+  local function void keep_state(tic_window_record record);
     for (int l = 0; l < LANES; l++) begin
       for (int i = 0; i < 3; i++) record.msd[l][i] = msd_kept[l][i];
       record.power[l] = power_kept[l];
@@ -570,6 +575,7 @@ class tic_target_test extends tic_test;
   localparam real ToneAmplitude = 1800.0;
   localparam real GaussRms = 360.0;
   localparam int Frames = 1 << 17;
+  localparam int TrimThresholdReset = 3146;
 
   // Calibration settings, reset values unless a test or a plusarg changes them
   int est_window;
@@ -584,6 +590,7 @@ class tic_target_test extends tic_test;
   int track_floor;
   int offset_shift;
   int gain_shift;
+  int trim_threshold;
   int weights[6];
   int filter[3];
   int frames;
@@ -608,6 +615,7 @@ class tic_target_test extends tic_test;
     track_floor = 12;
     offset_shift = 1;
     gain_shift = 2;
+    trim_threshold = TrimThresholdReset;
     weights = '{4096, 0, 0, 0, 0, 0};
     filter = '{4096, 0, 0};
     frames = Frames;
@@ -631,8 +639,8 @@ class tic_target_test extends tic_test;
   endfunction
 
   // Plusargs override the settings: +EST_W, +BETA_K, +BLOCK_LOG2, +RECURSIVE, +SIGMA2,
-  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT, +FRAMES, and +WEIGHTS=w0,...,w5 and
-  // +FILTER=f0,f1,f2 with 12 fraction bits
+  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT,
+  // +TRIM_THRESHOLD, +FRAMES, and +WEIGHTS=w0,...,w5 and +FILTER=f0,f1,f2 with 12 fraction bits
   function void read_overrides();
     string text;
     int values[$];
@@ -647,6 +655,7 @@ class tic_target_test extends tic_test;
     void'($value$plusargs("TRACK_FLOOR=%d", track_floor));
     void'($value$plusargs("OFFSET_SHIFT=%d", offset_shift));
     void'($value$plusargs("GAIN_SHIFT=%d", gain_shift));
+    void'($value$plusargs("TRIM_THRESHOLD=%d", trim_threshold));
     void'($value$plusargs("FRAMES=%d", frames));
     if ($value$plusargs("WEIGHTS=%s", text)) begin
       parse_list(text, values);
@@ -667,7 +676,7 @@ class tic_target_test extends tic_test;
 
   function string settings_text();
     return $sformatf(
-        "w %0d, BETA_K %0d, BLOCK_LOG2 %0d, RECURSIVE %0d, ACQ_PASSES %0d, ACQ_SETTLED %0d, TRACK_GAIN %0d/%0d, weights %0d %0d %0d %0d %0d %0d, filter %0d %0d %0d",
+        "w %0d, BETA_K %0d, BLOCK_LOG2 %0d, RECURSIVE %0d, ACQ_PASSES %0d, ACQ_SETTLED %0d, TRACK_GAIN %0d/%0d, OG_GAIN %0d/%0d, TRIM_THRESHOLD %0d, weights %0d %0d %0d %0d %0d %0d, filter %0d %0d %0d",
         est_window,
         beta_k,
         block_log2,
@@ -676,6 +685,9 @@ class tic_target_test extends tic_test;
         acq_settled,
         track_init,
         track_floor,
+        offset_shift,
+        gain_shift,
+        trim_threshold,
         weights[0],
         weights[1],
         weights[2],
@@ -701,6 +713,8 @@ class tic_target_test extends tic_test;
     wr(AddrAcqSettled, 32'(acq_settled));
     wr(AddrTrackGain, {19'b0, 5'(track_floor), 3'b0, 5'(track_init)});
     wr(AddrOgGain, {20'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
+    // Written only when overridden, so that the other writes keep their slots
+    if (trim_threshold != TrimThresholdReset) wr(AddrTrimThreshold, 32'(trim_threshold));
     for (int i = 0; i < 6; i++) begin
       wr(BaseWeightSingle + 4 * i, 32'(weights[i]));
       wr(BaseWeightDual + 4 * i, 32'(weights[i]));
@@ -933,11 +947,72 @@ class tic_target_test extends tic_test;
     end
   endtask
 
+  // One line per group: state, the sampling error each channel has left relative to the
+  // reference (1e-5 Ts), the codes, and the offset and gain errors left (0.1 LSB and 1e-4)
+  task trace_line(longint mark);
+    bit [31:0] status;
+    bit [31:0] data;
+    rd(AddrEstStatus, status);
+    for (int g = 0; g < groups; g++) begin
+      string lefts = "";
+      string codes = "";
+      string offsets = "";
+      string gains = "";
+      int ref_lane = int'(map[g*channels+est_ref%channels]);
+      real ref_left;
+      rd(BASE_SKEW + 4 * (g * channels + est_ref % channels), data);
+      ref_left = env.fe.effective_skew(ref_lane) - real'(int'($signed(data))) / Ts;
+      for (int c = 0; c < channels; c++) begin
+        int  l = g * channels + c;
+        int  p = int'(map[l]);
+        real left;
+        real offset_error;
+        real gain_error;
+        rd(BASE_SKEW + 4 * l, data);
+        left = env.fe.effective_skew(p) - real'(int'($signed(data))) / Ts - ref_left;
+        rd(BASE_TRIM_CODE + 4 * l, data);
+        codes = {codes, $sformatf(" %0d", int'(data))};
+        rd(BASE_OFFSET + 4 * l, data);
+        offset_error = real'(int'($signed(data))) / 16.0 - env.fe.offset[p];
+        rd(BASE_GAIN + 4 * l, data);
+        gain_error = (1.0 + real'(int'($signed(data))) / 262144.0) * env.fe.gain[p] - 1.0;
+        lefts = {lefts, $sformatf(" %0d", int'($floor(left * 1.0e5 + 0.5)))};
+        offsets = {offsets, $sformatf(" %0d", int'($floor(offset_error * 10.0 + 0.5)))};
+        gains = {gains, $sformatf(" %0d", int'($floor(gain_error * 1.0e4 + 0.5)))};
+      end
+      note($sformatf(
+           "TRACE %0d g %0d state %0d passes %0d left%s codes%s offsets%s gains%s",
+           mark,
+           g,
+           g == 0 ? status[1:0] : status[3:2],
+           g == 0 ? status[7:4] : status[11:8],
+           lefts,
+           codes,
+           offsets,
+           gains
+           ));
+    end
+  endtask
+
+  // With +CAL_TRACE=n, a trace line every n windows after start + first and before start + last
+  task trace_span(longint start, longint first, longint last);
+    int trace = 0;
+    longint step;
+    void'($value$plusargs("CAL_TRACE=%d", trace));
+    if (trace <= 0) return;
+    step = longint'(trace) << est_window;
+    for (longint mark = first + step; mark < last; mark += step) begin
+      wait_slot(start + mark);
+      trace_line(mark);
+    end
+  endtask
+
   // Run for a number of frames from a start slot, with a report every 2^14 frames
   task run_frames(longint start, int count, string tag);
     real rmse[GROUPS];
     real residual[GROUPS];
     for (longint mark = 1 << 14; mark <= longint'(count); mark += 1 << 14) begin
+      trace_span(start, mark - (1 << 14), mark);
       wait_slot(start + mark);
       report_progress($sformatf("%s, %0d frames", tag, mark), rmse, residual);
     end
@@ -1504,6 +1579,7 @@ class tic_test_cal_rmse extends tic_target_test;
       residual_at_target[g] = -1.0;
     end
     for (longint mark = 1 << 14; mark <= longint'(frames); mark += 1 << 14) begin
+      trace_span(start, mark - (1 << 14), mark);
       wait_slot(start + mark);
       report_progress($sformatf("%0d frames", mark), rmse, residual);
       for (int g = 0; g < groups; g++) begin
