@@ -170,7 +170,19 @@ module tic_calseq
                    phase_q < PHASE_WRITE + PHASE_W'(WRITES);
 
   // READ POINT
-  assign run_ok = cfg.enable && !freeze_i && window_i.gen == gen_i && window_i.mode == mode;
+  // FREEZE counts as it stood before the read-point edge, so a write that completes on that edge
+  // does not reach this window.
+  logic freeze_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freeze_before_q <= 1'b0;
+    end else begin
+      freeze_before_q <= freeze_i;
+    end
+  end
+
+  assign run_ok = cfg.enable && !freeze_before_q && window_i.gen == gen_i && window_i.mode == mode;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
