@@ -1077,7 +1077,7 @@ edge S + 16 of its first slot (see Windows).
    * - 0x1000
      - ``EST_CTRL``
      - RW
-     - [0] RECURSIVE, acquisition on the recursive estimate (0). [5:1] BETA_K, 4 to 20 (8).
+     - [0] RECURSIVE, acquisition on the recursive estimate (0). [5:1] BETA_K, 4 to 20 (12).
        [12:8] BLOCK_LOG2, 4 to 16 (13). [20:16] EST_REF, below M (0). [24] ENABLE (0).
    * - 0x1004
      - ``EST_WINDOW``
@@ -1127,11 +1127,11 @@ edge S + 16 of its first slot (see Windows).
    * - 0x1030
      - ``TRACK_GAIN``
      - RW
-     - [4:0] TRACK_INIT (4), [12:8] TRACK_FLOOR (12), 0 to 31 each, TRACK_FLOOR not below TRACK_INIT.
+     - [4:0] TRACK_INIT (1), [12:8] TRACK_FLOOR (12), 0 to 31 each, TRACK_FLOOR not below TRACK_INIT.
    * - 0x1034
      - ``OG_GAIN``
      - RW
-     - [3:0] OFFSET_SHIFT (1), [11:8] GAIN_SHIFT (2).
+     - [3:0] OFFSET_SHIFT (3), [11:8] GAIN_SHIFT (3).
    * - 0x1038
      - ``ACQ_PASSES``
      - RW

@@ -223,7 +223,7 @@
 #define TIC_EST_CTRL_EST_REF_MASK       0x001f0000u
 #define TIC_EST_CTRL_ENABLE_SHIFT       24u
 #define TIC_EST_CTRL_ENABLE_MASK        0x01000000u
-#define TIC_EST_CTRL_RESET              0x00000d10u
+#define TIC_EST_CTRL_RESET              0x00000d18u
 
 /* EST_WINDOW */
 #define TIC_EST_WINDOW                  0x1004u
@@ -277,7 +277,7 @@
 #define TIC_TRACK_GAIN_INIT_MASK         0x0000001fu
 #define TIC_TRACK_GAIN_FLOOR_SHIFT       8u
 #define TIC_TRACK_GAIN_FLOOR_MASK        0x00001f00u
-#define TIC_TRACK_GAIN_RESET             0x00000c04u
+#define TIC_TRACK_GAIN_RESET             0x00000c01u
 
 /* OG_GAIN */
 #define TIC_OG_GAIN                      0x1034u
@@ -285,7 +285,7 @@
 #define TIC_OG_GAIN_OFFSET_SHIFT_MASK    0x0000000fu
 #define TIC_OG_GAIN_GAIN_SHIFT_SHIFT     8u
 #define TIC_OG_GAIN_GAIN_SHIFT_MASK      0x00000f00u
-#define TIC_OG_GAIN_RESET                0x00000201u
+#define TIC_OG_GAIN_RESET                0x00000303u
 
 /* Acquisition, trim threshold and step learning */
 #define TIC_ACQ_PASSES                   0x1038u

@@ -324,7 +324,7 @@ module tic_csr_tb;
 
   task automatic reset_values();
     expected_reg.delete();
-    expected_reg[ADDR_EST_CTRL] = 32'h0000_0D10;  // BETA_K 8, BLOCK_LOG2 13
+    expected_reg[ADDR_EST_CTRL] = 32'h0000_0D18;  // BETA_K 12, BLOCK_LOG2 13
     expected_reg[ADDR_EST_WINDOW] = 8;
     expected_reg[ADDR_EST_SIGMA2] = 0;
     expected_reg[ADDR_QUAL_BW_LO] = 131;
@@ -334,8 +334,8 @@ module tic_csr_tb;
     expected_reg[ADDR_QUAL_CLIP] = 16;
     expected_reg[ADDR_QUAL_VAR] = 32768;
     expected_reg[ADDR_QUAL_SPREAD] = 16384;
-    expected_reg[ADDR_TRACK_GAIN] = 32'h0000_0C04;
-    expected_reg[ADDR_OG_GAIN] = 32'h0000_0201;
+    expected_reg[ADDR_TRACK_GAIN] = 32'h0000_0C01;
+    expected_reg[ADDR_OG_GAIN] = 32'h0000_0303;
     expected_reg[ADDR_ACQ_PASSES] = 3;
     expected_reg[ADDR_ACQ_SETTLED] = 16;
     expected_reg[ADDR_TRIM_THRESHOLD] = 3146;
