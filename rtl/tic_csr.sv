@@ -263,9 +263,15 @@ module tic_csr
   assign slverr = decode_err_q || map_locked || capture_unready;
   assign write_fire = pready_q && write_q && !slverr;
 
-  assign pready_o = pready_q;
+  // The lane-map lock refuses writes only, so the read gate leaves it out and the running mode
+  // stays off the read data path.
+  logic read_ok;
+
+  assign read_ok   = pready_q && !write_q && !decode_err_q && !capture_unready;
+
+  assign pready_o  = pready_q;
   assign pslverr_o = pready_q && slverr;
-  assign prdata_o = (pready_q && !write_q && !slverr) ? read_data : '0;
+  assign prdata_o  = read_ok ? read_data : '0;
 
   // WRITE STROBES
   logic  ctrl_we;
