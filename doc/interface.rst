@@ -612,7 +612,9 @@ below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any
 
 At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
 E if the window qualifies and is marked valid, and otherwise its live state is restored from the
-committed state. Slot E + 1 then updates the state that the decision left. On a slot R with the
+committed state. Slot E + 1 then updates the state that the decision left. The loops, the solver and
+the tracker read the committed state as the last decision left it. A clear or a restart marks the
+committed copy, which then reads as zero in a snapshot until the next commit. On a slot R with the
 restart flag, the live and committed state of both groups are cleared, the counts zeroed and the
 committed-valid flags cleared before the estimators take slot R. The sequencer also clears C and the
 count of a group (live and committed) at the start of a window S, before the estimators take slot S,
@@ -725,19 +727,24 @@ running.
   recursive mode. The tracker runs on a window that qualifies with a committed count of at least
   2^min(k + 2, 17), so the recursion has settled.
 
-The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window that starts
-after the decision edge. The landing on slot L of every automatic event clears C of its groups, applied
-to the first window whose first slot is L or later. After an acquisition landing neither the solver nor
-the tracker runs on the group until that clear has been applied, so no pass and no tracker update uses a
-block measured before the landing. A mode switch while a pass waits for its landing makes that pass repeat when the mode
-returns. The offset and gain loops run in every state.
+The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window whose first
+slot S reaches the tap after the decision edge (edge S + 16), which is the window after the next one.
+The landing on slot L of every automatic event clears C of its groups, applied to the first window whose
+first slot is L or later. From the decision that starts or repeats a pass, and from an acquisition
+landing, neither the solver nor the tracker runs on the group until that clear has reached the
+estimators, so no pass and no tracker update uses a block measured before it. A mode switch while a pass
+waits for its landing makes that pass repeat when the mode returns. The offset and gain loops run in
+every state.
 
 Acquisition
 -----------
 
 The solver works on the committed lag-1 MSDs of the group, eq. (9) with the noise term of eq. (13). The
 noise term is scaled to the accumulator, 2^b in block mode and 2^16 in recursive mode. ref is EST_REF
-modulo K.
+modulo K. The solver and the split use C_1 as the decision at edge E + 48 left it, and the working set,
+the codes and the steps as they stand after that edge, so a clear, a calibration reset or a mode switch
+after the read point changes neither the pass's estimates nor ``ACQ_EST`` nor the interrupts set at edge
+E + CAL_EVENT.
 
 .. code-block:: text
 
