@@ -167,10 +167,15 @@ module tic_trim
 
   // AUTOMATIC REQUEST
   tic_trim_auto u_auto (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .auto_event_i(auto_event_i),
       .mode_i      (mode),
       .skew_i      (ctx_link_i.work_skew),
+      .skew_next_i (ctx_next_i.work_skew),
       .code_i      (code_q[mode]),
+      .mode_next_i (mode_next),
+      .code_next_i (code_d[mode_next]),
       .request_o   (auto_request),
       .mask_o      (auto_mask),
       .code_o      (auto_code),
@@ -489,9 +494,11 @@ module tic_trim
     trim_link_o.switch_land = switch_land;
   end
 
+  // An event never strobes in the cycle it starts, so the mask of a strobed event is the one
+  // already held, and the software move compare stays off this output.
   always_comb begin
     trim_next_o.land_now    = land_now_next;
-    trim_next_o.land_mask   = strobed_d ? mask_d : '0;
+    trim_next_o.land_mask   = strobed_d && !ctx_link_i.cal_take ? mask_q : '0;
     trim_next_o.land_skew   = held_skew;
     trim_next_o.land_esq    = held_esq;
     trim_next_o.unsettled   = flagged_next || unsettled_count_d != '0;
@@ -631,6 +638,10 @@ module tic_trim
 
   a_auto_not_with_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_accept && move_accept));
+
+  a_next_mask_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trim_next_o.land_mask == (strobed_d ? mask_d : '0));
 
   a_strobed_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !strobed_q || busy_q);
