@@ -604,7 +604,7 @@ class tic_target_test extends tic_test;
   function new(string test_name, virtual tic_tb_if vif, longint unsigned seed);
     super.new(test_name, vif, seed);
     est_window = 8;
-    beta_k = 8;
+    beta_k = 12;
     block_log2 = 13;
     recursive = 0;
     est_ref = 0;

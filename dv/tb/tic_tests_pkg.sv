@@ -3466,8 +3466,10 @@ package tic_tests_pkg;
       env.traffic.sync_period = 0;
       hw_reset();
       wr(ADDR_ACQ_SETTLED, 255);
-      // A slow mean estimate keeps the tone's ripple out of the offsets, so silence is silence
+      // A slow mean estimate keeps the tone's ripple out of the offsets, so silence is silence, and
+      // fast loops settle the offsets before the first case
       set_est(1, 12);
+      set_og(1, 2);
       run_case(0, 0);
       cases();
       rd(ADDR_IRQ_STATUS, data);

@@ -728,6 +728,9 @@ class tic_test_acq_sigma2 extends tic_track_test;
 
   function new(virtual tic_tb_if vif, longint unsigned seed);
     super.new("acq_sigma2", vif, seed);
+    // Loop gains of the runs the improvement check was sized on
+    offset_shift = 1;
+    gain_shift = 2;
     acq_passes = 2;
     block_log2 = 16;
     sigma2 = -1;
