@@ -559,23 +559,7 @@ module tic_qual
   assign decision_o.pass   = pass_q;
 
   // STATUS
-  // The counters and the memory of the previous decision are cleared 32 cycles after the restart
-  // reaches the plane, so the decision of a window that ended before the restart comes first.
-  localparam int unsigned RESTART_LAG = 32;
-
-  logic restart_late;
-
-  tic_est_delay #(
-      .WIDTH (1),
-      .STAGES(RESTART_LAG),
-      .RESET (1'b1)
-  ) u_restart_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(window_i.restart),
-      .data_o(restart_late)
-  );
-
+  // A restart and a decision in the same cycle clear the counters first, so the decision counts.
   logic    [GROUPS-1:0] qualified_q;
   checks_t [GROUPS-1:0] reasons_q;
   count_t  [GROUPS-1:0] count_q;
@@ -585,7 +569,7 @@ module tic_qual
 
   for (genvar group = 0; group < GROUPS; group++) begin : gen_loss
     assign loss[group] = decide_q && decided[group] && !pass_q[group] && since_pass_q[group] &&
-        !restart_late;
+        !window_i.restart;
   end
 
   count_t [GROUPS-1:0] count_d;
@@ -593,8 +577,8 @@ module tic_qual
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      count_d[group]      = restart_late ? '0 : count_q[group];
-      since_pass_d[group] = !restart_late && since_pass_q[group];
+      count_d[group]      = window_i.restart ? '0 : count_q[group];
+      since_pass_d[group] = !window_i.restart && since_pass_q[group];
       if (decide_q && decided[group]) begin
         since_pass_d[group] = pass_q[group];
         if (pass_q[group] && count_d[group] != '1) begin
