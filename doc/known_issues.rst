@@ -8,71 +8,86 @@ failing cases listed here. ``make test`` runs and reports them without failing.
 Targets missed
 ==============
 
-- Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration: missed in 79 of 80
-  runs. Seed 1 of the small build in single-input mode (0.02 fs) reaches -72.4 dBc. The others: small
-  single -40.2 to -67.1, small dual -37.3 to -67.8, large single -28.5 to -52.4, large dual -28.9 to
-  -57.2 dBc (``known`` runs of ``cal_spurs_single`` and ``cal_spurs_dual``). After the acquisition
-  passes a smooth spatial skew error of up to about 0.02 Ts is left at K = 32 and the tracker closes it
-  only slowly, and at BETA_K = 8 the offset loop follows the tone ripple of the mean estimator (offset
-  spurs of -54 to -57 dBc; with BETA_K = 12 seed 11 of small dual passes at -77.7 dBc). A tone five
-  bins from fs/K (seed 10) never converges. The causes are not fixed.
-- Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left, and the
-  block's own estimate (code - 64) x step + d: 0.0067 and 0.030 Ts at K = 4, 0.0040 and 0.0105 Ts at
-  K = 8, 0.0117 and 0.034 Ts at K = 16, 0.0254 and 0.033 Ts at K = 32 (``cal_rmse_single``,
-  ``cal_rmse_dual``). The best setting found by hand (robust weights, K = 4) reached 0.0010 Ts of sampling
-  error within 2^19 frames. The theory model already misses the target at K = 8 (best 0.00203 Ts),
-  K = 16 (0.0023) and K = 32 (0.0028) (``make theory``).
-- A mode switched back to meets -70 dBc within 1,024 frames only where its context had converged: -75.5
-  dBc 574 frames after switching back to single-input mode in the small build. Back to dual-input mode
-  -52.4 dBc (small), and -50.0 and -56.7 dBc in the large build (``cal_switch_back``, ``cal_midway``).
-- Corner cases: a tone at fs/M, a tone near fs/2, silence, noise only and clipping bursts move a
-  converged skew by at most 0.00024 Ts, and the small build in single-input mode stays at -70.4 to
-  -79.1 dBc through them. A tone at an odd multiple of fs/(2K) lets some windows qualify and the gain
-  loop moves (-48.3 dBc after it). In the other modes the runs start from contexts that miss the spur
-  target (``cal_corners_single``, ``cal_corners_dual``).
+- Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings: every
+  small-build run meets it (worst -71.6 dBc single, -71.3 dBc dual), and the large build misses in 7 of
+  40 runs: single seeds 5, 10, 13 and 18 (-70.0, -59.0, -67.1, -63.5 dBc) and dual seeds 8, 10 and 20
+  (-69.4, -59.9, -60.1 dBc) (``cal_spurs_single``, ``cal_spurs_dual``). Every test tone sits on a bin of
+  the 8192-point FFT, so at K = 32 it has a whole number of cycles per window in every channel. The
+  recursive mean and power estimators are then read at the same tone phase at every decision, and their
+  ripple stays in the offsets and gains as a fixed spatial error that no loop gain removes. Running the
+  offset and gain loops on the window sums S1 and S2 removes that error (large single seed 5 reached
+  -82.1 dBc in a trial) but lets the ripple of other tones through at a fixed loop gain (small build 36
+  of 40), so it needs a gain schedule like the tracker's and was not adopted. Tones within about
+  fs/(KW) of an odd multiple of fs/(2K) fail the variance-spread check in every window and are never
+  calibrated (large dual seeds 10 and 20 at K = 16).
+- Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left 0.0020 and
+  0.0124 Ts (K = 4, two groups), 0.0060 Ts (K = 8), 0.0038 and 0.0063 Ts (K = 16), 0.0198 Ts (K = 32);
+  the block's own estimates 0.0039 to 0.0202 Ts (``cal_rmse_single``, ``cal_rmse_dual``). On this input
+  every tracker update moves d past TRIM_THRESHOLD, the event's landing clears C, and the next update
+  waits 2^(BETA_K + 2) eligible slots, so only a few updates run in 2^17 frames. The theory model misses
+  the target as well at K = 8 (best 0.00203 Ts), K = 16 (0.0023) and K = 32 (0.0028) (``make theory``).
+- A mode switched back to meets -70 dBc within 1,024 frames in every run (-77.0 to -82.0 dBc) except
+  the small build's dual-input mode after a calibration reset (-66.4 dBc, ``cal_midway``); the small
+  dual-input context also drifts to -64.8 dBc on the 8192 points after its switch-back measurement
+  (``cal_switch_back``).
+- Corner cases move a converged skew by at most 0.0019 Ts (a tone at an odd multiple of fs/(2K) in the
+  large build) and by at most 0.00045 Ts in the small build. In the small build the spurs measured
+  after a tone near fs/2, silence and clipping bursts miss -70 dBc (-58.6 to -69.3 dBc), in the large
+  build they miss after every corner (-36.7 to -58.4 dBc), mostly as offset and gain spurs
+  (``cal_corners_single``, ``cal_corners_dual``).
+- A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp left,
+  ``track_drift_single`` 5); the floor of 6 used by the other drift runs follows it.
 - Corrector accuracy with skews spread over the whole digital range of plus or minus 0.03 Ts misses
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
+- Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build with the
+  calibration plane has 540,220 cells and a worst slack of -556.9 ps on the running mode register of
+  tic_ctx through the working-set multiplexer to ``prdata_o``, where synthesis buffers the mode net 36
+  deep. The same net costs -50 to -113 ps into tic_calseq and tic_trim, and BETA_K of the window costs
+  -115 ps into the offset and gain estimators. A register copy of the mode per consumer is the intended
+  fix and has not been made. The whole large build did not finish synthesis in 75 minutes; of its units
+  tic_qual, tic_csr, tic_out, tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and
+  tic_sqrt meet 2.35 ns, tic_trim misses by 5.9 ps before its last change (not timed after it), and
+  tic_msd, tic_offgain and tic_calseq were not timed at the large size.
 
 Failing tests
 =============
 
-- In the large build the scoreboard disagrees with the RTL from the first automatic trim event on, in
-  every ``cal_`` target run (spurs, RMSE, switch back, corners, midway) and in ``large cal_irq 1``. The
-  small build agrees in every such run. The bit-exact check of automatic events is therefore complete
-  only for M = 8, and the large-build figures above come from the stream alone.
-- ``param_changes``: after random parameter changes under traffic the model and the RTL part after
-  about 26,000 to 30,000 slots (output words and trim codes), both builds.
-- ``og_drift`` (small): the offset and gain leakage, 2^-4 of the group mean per window, is below the
-  rounding step of one lane's update, so the group mean of g can rest up to 8 LSB from zero. The run
-  measures 1.25 LSB against the one-LSB bound of design review row S5, with RTL and model agreeing.
-- ``inflight``: in the small build the model sets ``ERR.AUTO_DROPPED`` for a pass whose generation was
-  replaced where the RTL makes no request; in the large build the interrupt bits and then the output
-  differ after a switch while a pass is in the solver.
+- In the large build the scoreboard disagrees with the RTL by one LSB of output from slot 83455 of
+  ``cal_spurs_single`` 2, slot 73069 of ``cal_spurs_dual`` 5, slot 5631 of ``param_changes`` 1 and slot
+  17533 of ``inflight`` 1 and 2. Each appears only with the reset loop settings of this release (BETA_K
+  12, TRACK_INIT 1, loop shifts 3), and the cause is not found. The small build agrees in every run.
+- ``param_changes`` small seed 2: after one write of EST_CTRL changes RECURSIVE, BLOCK_LOG2 and EST_REF,
+  the next pass gives other codes. The RTL takes block or recursive mode per window at the tap, the
+  model per slot from the sequencer state, and the specification does not settle it.
+- ``inflight`` small: a pass whose event is requested on the edge where a pending calibration reset is
+  taken is not refused with ``ERR.AUTO_DROPPED``; the large build also shows ``ERR.MOVE_REFUSED`` after a
+  mode switch at E + 255.
+- ``qual_cases`` large: the offsets carry the spatial ripple of the first bullet above when the silence
+  case starts, so silence keeps power above QUAL_POWER; ``QUAL_COUNT`` also differs by one after a
+  restart that follows a window end by less than 32 slots.
+- ``acq_sigma2`` 4: a ``STATUS`` read at edge k + 1 after an automatic event is accepted at edge k shows
+  TRIM_BUSY in the model and not in the RTL, whose timing follows the specification's read rule.
 
 Checks not yet in CI
 ====================
 
 - Coverage and the formal proofs of the commit ring and trim landing are not run. The commit-ring and
   trim properties exist as concurrent assertions in tic_ctx_ring, tic_ctx and tic_trim and run in every
-  simulation.
-- No top-level test compares a learned trim step with the front end's true step (design review rows R7
-  and C3), no run drives a slow skew drift or a long freeze (C4), and no run uses a non-zero
-  ``EST_SIGMA2`` (C6).
-- ``make synth`` of the whole large build was stopped after 11 minutes in generic optimization. The
-  small build and every unit of the large build met 2.35 ns at the slow corner before placement, on
-  the sample path and contexts before the calibration plane joined. ``make pnr`` is not set up.
+  simulation. ``make pnr`` is not set up.
 
 Weaknesses found by reasoning
 =============================
 
+- A learned trim step is clamped at 1888 (0.0018 Ts), but a true step can be 20% short of that, so a
+  channel whose step is more than 10% short of nominal cannot learn its true step.
+- The pass-repeat clear at E + CAL_EVENT is not gated by the generation check, so after a mode switch
+  cuts a pass it can clear C of the running mode's group and set its bank to block mode. Found by
+  reading, not tested.
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
   with the old codes but corrected with the new set. The error is second order in the step and limited
   to the lanes next to the frame edge of one frame.
 - Both group discontinuity bits are always equal, because the block has one frame valid input.
 - The derivative coefficient generator alternates between two solutions and uses the one at its
   200th iteration. The table meets the derivative error limit but is not a minimax optimum.
-- The register read path runs from the running mode's select through the working-set mux to
-  ``prdata_o`` without a register (worst path of the small build, +506 ps before placement). It will
-  need a register or a local copy of the mode when wire delay is added.
