@@ -25,8 +25,11 @@ TB_SRCS = $(TB_PKGS) $(filter-out $(TB_PKGS),$(sort $(wildcard $(TB_DIR)/*.sv)))
 TESTS ?= dv/tests.list
 THEORY ?= dv/python/tic_theory.py
 
-VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique \
-	--timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# Mutant builds compile with -O0, which builds four times faster and runs the short tests they need
+# in about as much time as it saves.
+SIM_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+VERILATOR_SIM = verilator --binary --timing --assert --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "$(SIM_OPT)"
 # A unique case keeps its default arm, so that an unexpected select value still has a defined
 # result in synthesis and in four-state simulation.
 SLANG_WARNINGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-case-redundant-default -Werror

@@ -382,20 +382,35 @@ def apply(row, target):
     return None
 
 
-def build_and_run(target, test, tests, jobs):
-    build, seed, plusargs = tests[test]
+MUTANT_OPT = "SIM_OPT=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+
+def build(target, build_name, jobs):
     env = dict(os.environ, BUILD="build", JOBS=str(jobs))
-    log = target / "build" / "mutant.log"
+    log = target / "build" / f"mutant_{build_name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as handle:
-        made = subprocess.run(["make", "--no-print-directory", f"tb-{build}", f"JOBS={jobs}"],
-                              cwd=target, env=env, stdout=handle, stderr=subprocess.STDOUT)
-        if made.returncode != 0:
-            return "does not build"
-        ran = subprocess.run(["scripts/run_tests.sh", "--one", build, test, seed, *plusargs],
+        made = subprocess.run(["make", "--no-print-directory", f"tb-{build_name}", f"JOBS={jobs}",
+                               MUTANT_OPT], cwd=target, env=env, stdout=handle,
+                              stderr=subprocess.STDOUT)
+    return made.returncode == 0
+
+
+def run_test(target, test, tests):
+    build_name, seed, plusargs = tests[test]
+    env = dict(os.environ, BUILD="build")
+    with open(target / "build" / f"mutant_{test}.log", "w") as handle:
+        ran = subprocess.run(["scripts/run_tests.sh", "--one", build_name, test, seed, *plusargs],
                              cwd=target, env=env, stdout=handle, stderr=subprocess.STDOUT)
-    shutil.rmtree(target / "build" / "tb", ignore_errors=True)
     return "passed" if ran.returncode == 0 else "failed"
+
+
+def build_and_run(target, test, tests, jobs):
+    if not build(target, tests[test][0], jobs):
+        return "does not build"
+    outcome = run_test(target, test, tests)
+    shutil.rmtree(target / "build" / "tb", ignore_errors=True)
+    return outcome
 
 
 def run(args):
@@ -425,31 +440,48 @@ def run(args):
     parallel = args.jobs or max(1, os.cpu_count() // 2)
     jobs = max(1, os.cpu_count() // parallel)
 
-    # A mutant counts as killed only if the same test passes on the unchanged sources.
-    def baseline(test):
-        target = WORK / f"baseline_{test}"
-        copy_repository(target)
-        return build_and_run(target, test, tests, jobs)
-
+    # A mutant counts as killed only if the same test passes on the unchanged sources. The unchanged
+    # sources are built once per build and every needed test runs on that build.
     needed = sorted({row["test"] for row in rows})
+    builds = sorted({tests[test][0] for test in needed})
+
+    def baseline_build(build_name):
+        target = WORK / f"baseline_{build_name}"
+        copy_repository(target)
+        return build(target, build_name, jobs)
+
     with ThreadPoolExecutor(parallel) as pool:
-        base = dict(zip(needed, pool.map(baseline, needed)))
+        built = dict(zip(builds, pool.map(baseline_build, builds)))
+
+    def baseline(test):
+        build_name = tests[test][0]
+        if not built[build_name]:
+            return "does not build"
+        return run_test(WORK / f"baseline_{build_name}", test, tests)
 
     def mutant(row):
-        if base[row["test"]] != "passed":
-            return "baseline fails"
         target = WORK / row["id"]
         copy_repository(target)
         problem = apply(row, target)
         if problem:
             return problem
-        outcome = build_and_run(target, row["test"], tests, jobs)
-        result = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+        build_name = tests[row["test"]][0]
+        if not build(target, build_name, jobs):
+            return "does not build"
+        if base[row["test"]].result() != "passed":
+            return "baseline fails"
+        result = {"failed": "killed", "passed": "survived"}[run_test(target, row["test"], tests)]
+        shutil.rmtree(target / "build" / "tb", ignore_errors=True)
         print(f"{row['id']} {result}", file=sys.stderr, flush=True)
         return result
 
-    with ThreadPoolExecutor(parallel) as pool:
+    # Baseline runs go on while the mutants build.
+    with ThreadPoolExecutor(len(needed)) as checks, ThreadPoolExecutor(parallel) as pool:
+        base = {test: checks.submit(baseline, test) for test in needed}
         results = list(pool.map(mutant, rows))
+        for test, outcome in base.items():
+            if outcome.result() != "passed":
+                print(f"baseline {test} {outcome.result()}", file=sys.stderr, flush=True)
 
     lines = ["\t".join(["id", "class", "file", "line", "test", "result"])]
     for row, result in zip(rows, results):
