@@ -54,10 +54,6 @@ Targets missed
 Failing tests
 =============
 
-- In the large build the scoreboard disagrees with the RTL by one LSB of output from slot 83455 of
-  ``cal_spurs_single`` 2, slot 73069 of ``cal_spurs_dual`` 5, slot 5631 of ``param_changes`` 1 and slot
-  17533 of ``inflight`` 1 and 2. Each appears only with the reset loop settings of this release (BETA_K
-  12, TRACK_INIT 1, loop shifts 3), and the cause is not found. The small build agrees in every run.
 - ``param_changes`` small seed 2: after one write of EST_CTRL changes RECURSIVE, BLOCK_LOG2 and EST_REF,
   the next pass gives other codes. The RTL takes block or recursive mode per window at the tap, the
   model per slot from the sequencer state, and the specification does not settle it.

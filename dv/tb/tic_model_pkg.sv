@@ -1432,9 +1432,13 @@ package tic_model_pkg;
       end
       live_count[g] = 0;
       com_count[g]  = 0;
-      if (seq[m][g].state != SEQ_SETTLE && seq[m][g].phase == PHASE_CLEAR)
-        seq[m][g].phase = PHASE_COLLECT;
-      seq[m][g].wait_clear = 0;
+      // A landing after the tap of this window start binds its clear to a later window, so that
+      // request stays pending.
+      if (seq[m][g].clear_from <= e.n) begin
+        if (seq[m][g].state != SEQ_SETTLE && seq[m][g].phase == PHASE_CLEAR)
+          seq[m][g].phase = PHASE_COLLECT;
+        seq[m][g].wait_clear = 0;
+      end
       if (verbose)
         $display("[MODEL] slot %0d: C of group %0d cleared for a pass or tracking", e.n, g);
     endfunction
