@@ -730,8 +730,9 @@ running.
 The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window whose first
 slot S reaches the tap after the decision edge (edge S + 16), which is the window after the next one.
 The landing on slot L of every automatic event clears C of its groups, applied to the first window whose
-first slot is L or later. From the decision that starts or repeats a pass, and from an acquisition
-landing, neither the solver nor the tracker runs on the group until that clear has reached the
+first slot is L or later. A landing on a slot after window start S is not covered by the clear at S,
+even where the estimators take slot S after the landing (slot S + 49 and later). From the decision
+that starts or repeats a pass, and from an acquisition landing, neither the solver nor the tracker runs on the group until that clear has reached the
 estimators, so no pass and no tracker update uses a block measured before it. A mode switch while a pass
 waits for its landing makes that pass repeat when the mode returns. The offset and gain loops run in
 every state.
