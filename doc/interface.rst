@@ -675,8 +675,9 @@ and at least 2.1 for any input inside fs/4. A tone at a multiple of fs/K is a co
 so SV is near zero, and a tone at an odd multiple of fs/(2K) gives channel variances that depend on the
 channel's phase and fail the spread check. ``QUAL_STATUS``, the counters and the loss interrupts are set
 at edge E + 48. ``IRQ_STATUS.QUAL_LOSS0`` or ``QUAL_LOSS1`` is set when the group fails and its previous
-decision since the last restart passed. A restart clears the counts and the memory of the previous
-decision. In single-input mode only group 0 is decided, and the status of group 1 keeps its last value.
+decision since the last restart passed. A restart on slot R clears the counts and the memory of the
+previous decision at edge R + 48, after the decision of a window that ends on slot R - 1 (edge R + 47),
+and a decision on edge R + 48 itself is applied before the clear. In single-input mode only group 0 is decided, and the status of group 1 keeps its last value.
 
 Offset and gain loops
 ---------------------

@@ -60,11 +60,8 @@ Failing tests
 - ``inflight`` small: a pass whose event is requested on the edge where a pending calibration reset is
   taken is not refused with ``ERR.AUTO_DROPPED``; the large build also shows ``ERR.MOVE_REFUSED`` after a
   mode switch at E + 255.
-- ``QUAL_COUNT`` reads one above the model after a restart that follows a window end by less than 32
-  slots, because the RTL clears the count on the restart before that window's decision and the model
-  after it (``qual_cases`` and ``cal_midway`` in the large build). In ``qual_cases`` the offsets also
-  carry the spatial ripple of the first bullet above when the silence case starts, so silence keeps
-  power above QUAL_POWER.
+- ``qual_cases`` large: the offsets carry the spatial ripple of the first bullet above when the
+  silence case starts, so silence keeps power above QUAL_POWER and fails only the variance ratio.
 - ``acq_sigma2`` 4: a ``STATUS`` read at edge k + 1 after an automatic event is accepted at edge k shows
   TRIM_BUSY in the model and not in the RTL, whose timing follows the specification's read rule.
 

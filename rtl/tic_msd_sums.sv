@@ -159,21 +159,23 @@ module tic_msd_sums
     logic [GROUPS-1:0] clip;
   } flags_t;
 
-  flags_t [FLAG_DELAY-1:0] flags_q;
+  flags_t flags_in;
+  flags_t group_flags;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flags_q <= '0;
-    end else begin
-      flags_q[0] <= '{first: first_i, last: last_i, clip: clip_i};
-      for (int unsigned stage = 1; stage < FLAG_DELAY; stage++) begin
-        flags_q[stage] <= flags_q[stage-1];
-      end
-    end
-  end
+  assign flags_in = '{first: first_i, last: last_i, clip: clip_i};
+
+  tic_est_delay #(
+      .WIDTH ($bits(flags_t)),
+      .STAGES(FLAG_DELAY),
+      .RESET (1'b1)
+  ) u_flag_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(flags_in),
+      .data_o(group_flags)
+  );
 
   // GROUP SUMS
-  flags_t                   group_flags;
   wsum_t       [GROUPS-1:0] sum_c1_q;
   wsum_t       [GROUPS-1:0] sum_c2_q;
   wsum_t       [GROUPS-1:0] sum_p_q;
@@ -183,8 +185,6 @@ module tic_msd_sums
   wsum_t       [GROUPS-1:0] sum_p;
   count_t      [GROUPS-1:0] clips;
   group_sums_t [GROUPS-1:0] group_out_q;
-
-  assign group_flags = flags_q[FLAG_DELAY-1];
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin

@@ -559,7 +559,23 @@ module tic_qual
   assign decision_o.pass   = pass_q;
 
   // STATUS
-  // A restart and a decision in the same cycle clear the counters first, so the decision counts.
+  // The restart clear of the counts and of the previous decision waits until the estimators take
+  // the restart slot, so the decision of a window that ended just before the restart still counts.
+  localparam int unsigned RESTART_STAGES = LATENCY + EST_DELAY - 17;  // pulse after edge R + 16
+
+  logic restart_clear;
+
+  tic_est_delay #(
+      .WIDTH (1),
+      .STAGES(RESTART_STAGES),
+      .RESET (1'b1)
+  ) u_restart_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(window_i.restart),
+      .data_o(restart_clear)
+  );
+
   logic    [GROUPS-1:0] qualified_q;
   checks_t [GROUPS-1:0] reasons_q;
   count_t  [GROUPS-1:0] count_q;
@@ -568,8 +584,7 @@ module tic_qual
   logic    [GROUPS-1:0] loss;
 
   for (genvar group = 0; group < GROUPS; group++) begin : gen_loss
-    assign loss[group] = decide_q && decided[group] && !pass_q[group] && since_pass_q[group] &&
-        !window_i.restart;
+    assign loss[group] = decide_q && decided[group] && !pass_q[group] && since_pass_q[group];
   end
 
   count_t [GROUPS-1:0] count_d;
@@ -577,13 +592,17 @@ module tic_qual
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      count_d[group]      = window_i.restart ? '0 : count_q[group];
-      since_pass_d[group] = !window_i.restart && since_pass_q[group];
+      count_d[group]      = count_q[group];
+      since_pass_d[group] = since_pass_q[group];
       if (decide_q && decided[group]) begin
         since_pass_d[group] = pass_q[group];
-        if (pass_q[group] && count_d[group] != '1) begin
-          count_d[group] = count_d[group] + count_t'(1);
+        if (pass_q[group] && count_q[group] != '1) begin
+          count_d[group] = count_q[group] + count_t'(1);
         end
+      end
+      if (restart_clear) begin
+        count_d[group]      = '0;
+        since_pass_d[group] = 1'b0;
       end
     end
   end

@@ -2,6 +2,12 @@ module tic_qual_tb;
   import tic_pkg::*;
 
   localparam int unsigned DECIDE_CYCLE = CAL_DECIDE - CAL_SUMS - 1;  // done cycle to decide cycle
+  // window_i.restart is high in the cycle after edge R + 16 for a restart slot R, and the restart
+  // clear of the counts acts at edge R + LATENCY + EST_DELAY, where the estimators take slot R and
+  // after the decision of a window that ends on slot R - 1.
+  localparam int unsigned RESTART_SEEN_EDGE = 17;
+  localparam int unsigned RESTART_CLEAR_EDGE = LATENCY + EST_DELAY;
+  localparam int unsigned RESTART_CLEAR_CYCLES = RESTART_CLEAR_EDGE - RESTART_SEEN_EDGE;
   localparam int unsigned BIG_W = 200;
 
   typedef logic signed [BIG_W-1:0] big_t;
@@ -33,26 +39,31 @@ module tic_qual_tb;
     big_t                        sc1,      sc2, sp, clips, sv, group_var, spread_num;
   } expect_t;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  window_t                                window;
-  window_sums_t                           sums;
-  qual_decision_t                         decision;
-  qual_status_t                           status;
+  logic clk;
+  logic rst_n;
+  window_t window;
+  window_sums_t sums;
+  qual_decision_t decision;
+  qual_status_t status;
 
-  mode_e                                  mode_list           [2] = '{MODE_SINGLE, MODE_DUAL};
-  int                                     errors = 0;
-  int                                     checks_run = 0;
-  int                                     windows_run = 0;
-  int                                     losses_expected = 0;
-  int unsigned                            seed_state;
+  mode_e mode_list[2] = '{MODE_SINGLE, MODE_DUAL};
+  int errors = 0;
+  int checks_run = 0;
+  int windows_run = 0;
+  int losses_expected = 0;
+  int unsigned seed_state;
 
   // status model
-  count_t         [GROUPS-1:0]            model_count;
-  logic           [GROUPS-1:0]            model_since;
-  checks_t        [GROUPS-1:0]            model_reasons;
-  logic           [GROUPS-1:0]            model_qualified;
-  logic           [ LANES-1:0][VAR_W-1:0] model_variance;
+  count_t [GROUPS-1:0] model_count;
+  logic [GROUPS-1:0] model_since;
+  checks_t [GROUPS-1:0] model_reasons;
+  logic [GROUPS-1:0] model_qualified;
+  logic [LANES-1:0][VAR_W-1:0] model_variance;
+  longint edge_count = 0;
+  longint clear_due[$];  // edges of pending restart clears
+  int clears_seen = 0;
+  longint last_clear_edge = 0;
+  longint decision_edge = 0;
 
   tic_qual dut (
       .clk_i     (clk),
@@ -65,6 +76,25 @@ module tic_qual_tb;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // RESTART CLEAR MODEL
+  // The driver updates the model for a decision before the edge that ends its cycle, so a clear due
+  // on that edge acts after the decision.
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      clear_due.delete();
+    end else begin
+      if (window.restart) clear_due.push_back(edge_count + RESTART_CLEAR_CYCLES);
+      while (clear_due.size() > 0 && clear_due[0] == edge_count) begin
+        void'(clear_due.pop_front());
+        model_count = '0;
+        model_since = '0;
+        clears_seen++;
+        last_clear_edge = edge_count;
+      end
+    end
+  end
 
   // HELPERS
   function automatic int group_size(input mode_e mode);
@@ -335,12 +365,24 @@ module tic_qual_tb;
     return cfg;
   endfunction
 
+  // Pulse a restart and wait until its clear has acted.
   task automatic pulse_restart();
     window.restart = 1'b1;
-    model_count = '0;
-    model_since = '0;
     @(negedge clk);
     window.restart = 1'b0;
+    settle();
+  endtask
+
+  task automatic settle();
+    repeat (RESTART_CLEAR_CYCLES + 1) @(negedge clk);
+    check(clear_due.size() == 0, "restart clear still pending");
+    check(status.count === model_count, $sformatf(
+          "count %0d %0d after the restart clears, expected %0d %0d",
+          status.count[1],
+          status.count[0],
+          model_count[1],
+          model_count[0]
+          ));
   endtask
 
   task automatic check(input logic condition, input string what);
@@ -352,7 +394,8 @@ module tic_qual_tb;
   endtask
 
   // One window: done in the first cycle, decision DECIDE_CYCLE cycles later, status one cycle after.
-  // restart_at >= 0 pulses window_i.restart that many cycles after done.
+  // restart_at >= 0 pulses window_i.restart that many cycles after done, for a restart slot after the
+  // window's last slot.
   task automatic run_window(input window_sums_t s, input cal_cfg_t cfg, input mode_e mode,
                             input int restart_at, output expect_t expected);
     expect_t ex;
@@ -372,7 +415,7 @@ module tic_qual_tb;
         logic [GROUPS-1:0] loss;
         loss = '0;
         for (int group = 0; group < decided_groups; group++) begin
-          loss[group] = !ex.pass[group] && model_since[group] && !restart_now;
+          loss[group] = !ex.pass[group] && model_since[group];
         end
         check(decision.decide === 1'b1, "decide not high in the decision cycle");
         check(decision.pass === ex.pass, $sformatf(
@@ -402,12 +445,9 @@ module tic_qual_tb;
               ));
         check(status.variance === model_variance, "variance of the last decided window");
       end
-      // state after the edge that ends this cycle, the restart first
-      if (restart_now) begin
-        model_count = '0;
-        model_since = '0;
-      end
+      // state after the edge that ends this cycle, a restart clear due on it afterwards
       if (cycle == DECIDE_CYCLE) begin
+        decision_edge = edge_count + 1;
         for (int group = 0; group < decided_groups; group++) begin
           model_reasons[group]   = ex.fails[group];
           model_qualified[group] = ex.pass[group];
@@ -581,6 +621,7 @@ module tic_qual_tb;
       int       w = WINDOW_LOG2_MIN + $urandom % (WINDOW_LOG2_MAX - WINDOW_LOG2_MIN + 1);
       cal_cfg_t cfg = default_cfg(w);
       expect_t  ex;
+      int       restart_at;
       if ($urandom % 2 == 1) begin
         cfg.bw_lo   = 16'($urandom);
         cfg.bw_hi   = 16'($urandom);
@@ -590,41 +631,54 @@ module tic_qual_tb;
         cfg.var_min = 16'($urandom);
         cfg.spread  = 16'($urandom);
       end
-      run_window(random_sums(mode, w, $urandom % 4), cfg, mode, -1, ex);
+      restart_at = $urandom % 8 == 0 ? int'($urandom % (DECIDE_CYCLE + 2)) : -1;
+      run_window(random_sums(mode, w, $urandom % 4), cfg, mode, restart_at, ex);
     end
+    settle();
     $display("random windows: %0d done", count);
   endtask
 
-  // Loss and count across restarts, including a restart in the decision cycle.
+  // Loss and count across restarts. A restart clear acts after the decision of every window that
+  // ended before the restart slot, even when the pulse comes before that decision.
   task automatic status_sequence();
     window_sums_t good, bad;
     expect_t  ex;
     cal_cfg_t cfg = default_cfg(9);
     int       losses_before = losses_expected;
+    int       clears_before;
+    // pulse whose clear falls on the decision edge of the next window
+    int       with_decision = 2 * DECIDE_CYCLE + 2 - RESTART_CLEAR_CYCLES;
     good = passing_sums(MODE_DUAL, 9, source(SRC_BAND, 0.0, 6000.0), source(SRC_TONE, 0.1, 8000.0),
                         cfg);
     bad = make_sums(MODE_DUAL, 9, source(SRC_SILENCE, 0.0, 0.0), source(SRC_TONE, 0.1, 8000.0));
     check(model(good, cfg, MODE_DUAL).pass == 2'b11, "sequence: good window must pass");
     check(model(bad, cfg, MODE_DUAL).pass == 2'b10, "sequence: bad window must fail group 0");
     pulse_restart();
+    clears_before = clears_seen;
     run_window(bad, cfg, MODE_DUAL, -1, ex);  // no loss, nothing passed since the restart
-    run_window(good, cfg, MODE_DUAL, -1, ex);
     run_window(good, cfg, MODE_DUAL, -1, ex);
     run_window(bad, cfg, MODE_DUAL, -1, ex);  // loss on group 0
     run_window(bad, cfg, MODE_DUAL, -1, ex);  // no second loss
     run_window(good, cfg, MODE_DUAL, -1, ex);
-    run_window(bad, cfg, MODE_DUAL, 3, ex);  // restart before the decision: no loss
+    run_window(bad, cfg, MODE_DUAL, 3, ex);  // pulse before the decision: loss, count kept
+    run_window(bad, cfg, MODE_DUAL, -1, ex);  // cleared before this decision: no loss
+    check(status.count[0] === '0, "count of group 0 cleared by the restart");
     run_window(good, cfg, MODE_DUAL, -1, ex);
-    run_window(bad, cfg, MODE_DUAL, DECIDE_CYCLE, ex);  // restart with the decision: no loss
-    run_window(good, cfg, MODE_DUAL, DECIDE_CYCLE, ex);  // restart with the decision: counts one
-    run_window(bad, cfg, MODE_DUAL, DECIDE_CYCLE + 1, ex);  // restart after: loss, then clear
-    repeat (5) @(negedge clk);
+    run_window(good, cfg, MODE_DUAL, with_decision, ex);  // counts two
+    run_window(bad, cfg, MODE_DUAL, -1, ex);  // clear with this decision: loss, then count zero
+    check(last_clear_edge == decision_edge, "sequence: clear not on the decision edge");
+    run_window(bad, cfg, MODE_DUAL, -1, ex);  // no loss
+    run_window(good, cfg, MODE_DUAL, DECIDE_CYCLE, ex);  // pulse with the decision: counts one
+    run_window(good, cfg, MODE_DUAL, -1, ex);  // counts two, the clear still pending
+    run_window(bad, cfg, MODE_DUAL, -1, ex);  // cleared first: no loss
+    settle();
+    check(clears_seen - clears_before == 3, "status sequence: three restart clears expected");
     good = passing_sums(MODE_SINGLE, 9, source(SRC_BAND, 0.0, 6000.0),
                         source(SRC_SILENCE, 0.0, 0.0), cfg);
     bad = make_sums(MODE_SINGLE, 9, source(SRC_SILENCE, 0.0, 0.0), source(SRC_SILENCE, 0.0, 0.0));
     run_window(good, cfg, MODE_SINGLE, -1, ex);  // group 1 keeps its status in single mode
     run_window(bad, cfg, MODE_SINGLE, -1, ex);  // loss on group 0 only
-    check(losses_expected - losses_before == 3, "status sequence: three losses expected");
+    check(losses_expected - losses_before == 4, "status sequence: four losses expected");
     $display("status sequence done");
   endtask
 
