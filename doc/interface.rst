@@ -457,7 +457,9 @@ Every channel's skew, the reference channel's included, lies within plus or minu
 can sit 0.12 Ts from the pinned reference. The codes cover what the digital range of plus or minus
 0.03 Ts leaves, 0.09 Ts, with 63 codes on the short side of 64. With a true step 20% short of nominal
 that needs a nominal step of at least 0.09 / (63 x 0.8) = 0.0018 Ts. The reset step of 0.002 Ts meets
-this, and the step registers accept 1888 (0.0018 Ts) to 65535.
+this, and the step registers accept writes of 1888 (0.0018 Ts) to 65535. A learned step estimates the
+true step, which can be 20% short of the smallest nominal step, so step learning clamps to 1510 to
+65535.
 
 Mode switch
 -----------
@@ -723,7 +725,11 @@ running.
   edge E + CAL_EVENT. When the event is accepted the group waits for its landing, the pass count then
   increments, and the group starts its next pass or, after ``ACQ_PASSES`` passes, enters TRACK and sets
   ``IRQ_STATUS.ACQ_DONE`` at the edge after the landing slot. A pass whose event is not accepted, or whose
-  result is dropped, is repeated.
+  result is dropped, is repeated. A pass cut by a mode switch or a calibration reset after its read
+  point makes no repeat clear, because the restart clears the estimators and sets the new mode's bank
+  level. Its own context repeats it when the mode returns (a calibration reset returns it to SETTLE).
+  A skew load or a reference change keeps the context, so the pass whose event it refuses is repeated
+  with a clear.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
   recursive mode. The tracker runs on a window that qualifies with a committed count of at least
   2^min(k + 2, 17), so the recursion has settled.
@@ -861,7 +867,7 @@ the read point of every tracker update of the group:
   abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. At the
   landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
 - On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
-  obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1888, 65535)
+  obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1510, 65535)
   at that read point, and goes idle.
 - Another event on channel m, a mode switch or a calibration reset makes the learner idle. The trend,
   last value and period count start at zero, are kept per mode and are cleared by a calibration reset.
@@ -1061,7 +1067,8 @@ extended to 32 bits.
    * - 0x0900
      - ``TRIM_STEP[l]``
      - RW
-     - [15:0] step of channel l in the running mode's context, 1888 to 65535 (2097).
+     - [15:0] step of channel l in the running mode's context, written 1888 to 65535, learned 1510 to
+       65535 (2097).
 
 Calibration plane registers
 ---------------------------

@@ -86,7 +86,12 @@ module tic_calseq
   logic [GROUPS-1:0] block_d;
   logic [GROUPS-1:0] block_q;
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a landing or a pass clear
+  logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
+  logic [GROUPS-1:0] pass_accepted;
   logic [GROUPS-1:0] pass_clear;  // a pass starts or repeats
+  logic [GROUPS-1:0] land_clear;
+  logic restart_now;  // switch or calibration reset taken on this slot
+  logic context_kept;  // no restart since the read point
   logic [GROUPS-1:0] stale_clear_q;  // its clear is waiting for the next window start
   logic [GROUPS-1:0] stale_bound_q;  // its window has started, the estimators are behind
 
@@ -416,7 +421,7 @@ module tic_calseq
       if (at_read) begin
         for (int g = 0; g < GROUPS; g++) begin
           if (loops_d[g] && state_q[mode][g] == CAL_SETTLE) begin
-            if (settled_q[mode][g] + 1'b1 >= cfg.acq_settled) begin
+            if (settle_done[g]) begin
               state_q[mode][g]      <= CAL_ACQUIRE;
               pass_state_q[mode][g] <= PASS_COLLECT;
               passes_q[mode][g]     <= '0;
@@ -431,14 +436,10 @@ module tic_calseq
         end
       end
 
-      // Acquisition event accepted, or the pass repeats
-      if (at_event) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          if (solve_q[g]) begin
-            if (acquire_group[g] && auto_status_i.accepted) begin
-              pass_state_q[mode_q][g] <= PASS_WAIT;
-            end
-          end
+      // Acquisition event accepted
+      for (int g = 0; g < GROUPS; g++) begin
+        if (pass_accepted[g]) begin
+          pass_state_q[mode_q][g] <= PASS_WAIT;
         end
       end
 
@@ -486,29 +487,48 @@ module tic_calseq
     end
   end
 
+  // PASS CLEARS
   // C of a group is cleared at the next window start when a pass starts, when a pass is repeated
   // and when tracking starts. The bank mode only changes together with a clear, so a block sum
   // never meets the recursion.
+  // A restart after the read point hands the estimators to another context, which the restart
+  // itself clears, so the pass is not repeated on them. A skew load or a reference change leaves the
+  // context in place, and the pass whose event it refuses is repeated with a clear.
+  logic restart_seen_q;
+
+  assign restart_now = ctx_link_i.switch_take || ctx_link_i.cal_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_seen_q <= 1'b0;
+    end else if (at_read) begin
+      restart_seen_q <= restart_now;
+    end else if (restart_now) begin
+      restart_seen_q <= 1'b1;
+    end
+  end
+
+  assign context_kept = !restart_now && !restart_seen_q;
+
   always_comb begin
-    clear_d = '0;
-    block_d = block_q;
-    pass_clear = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      if (at_read && loops_d[g] && state_q[mode][g] == CAL_SETTLE &&
-          settled_q[mode][g] + 1'b1 >= cfg.acq_settled) begin
-        clear_d[g] = 1'b1;
-        block_d[g] = !cfg.recursive;
-        pass_clear[g] = 1'b1;
-      end
-      if (event_cycle && solve_q[g] &&
-          !(acquire_req && acquire_group[g] && auto_status_i.accepted)) begin
-        clear_d[g] = 1'b1;
-        block_d[g] = !cfg.recursive;
-        pass_clear[g] = 1'b1;
-      end
-      if (land_delay_q[LAND_DELAY-1] && land_groups_q[g]) begin
-        clear_d[g] = 1'b1;
+      settle_done[g] = loops_d[g] && state_q[mode][g] == CAL_SETTLE &&
+                       settled_q[mode][g] + 1'b1 >= cfg.acq_settled;
+      pass_accepted[g] = acquire_req && acquire_group[g] && auto_status_i.accepted;
+      pass_clear[g] = (at_read && settle_done[g] && !restart_now) ||
+                      (event_cycle && solve_q[g] && !pass_accepted[g] && context_kept);
+      land_clear[g] = land_delay_q[LAND_DELAY-1] && land_groups_q[g];
+    end
+  end
+
+  always_comb begin
+    clear_d = pass_clear | land_clear;
+    block_d = block_q;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (land_clear[g]) begin
         block_d[g] = state_q[mode][g] == CAL_ACQUIRE && !cfg.recursive;
+      end else if (pass_clear[g]) begin
+        block_d[g] = !cfg.recursive;
       end
     end
     // A restart clears C anyway, so the new mode's level applies at once.
@@ -638,6 +658,14 @@ module tic_calseq
   `TIC_CALSEQ_ASSERT(a_one_event, !(auto_event_o.acquire && auto_event_o.track))
   `TIC_CALSEQ_ASSERT(a_write_known, !$isunknown({loop_write_o.valid, loop_commit_o}))
   `TIC_CALSEQ_ASSERT(a_event_known, !$isunknown({auto_event_o.acquire, auto_event_o.track}))
+
+  // No repeat clear or block select after a restart since the read point. A restart sets the block
+  // select itself.
+  `TIC_CALSEQ_ASSERT(a_repeat_context,
+                     event_cycle && !context_kept |-> (clear_d & ~land_clear) == '0)
+  `TIC_CALSEQ_ASSERT(
+      a_repeat_block,
+      event_cycle && restart_seen_q && !restart_now |-> ((block_d ^ block_q) & ~land_clear) == '0)
 
   `undef TIC_CALSEQ_ASSERT
 `endif

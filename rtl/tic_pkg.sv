@@ -152,6 +152,7 @@ package tic_pkg;
   localparam logic [TRIM_W-1:0] TRIM_RESET = 7'd64;
   localparam logic [TRIM_W-1:0] TRIM_MAX = 7'd127;
   localparam logic [STEP_W-1:0] STEP_RESET = 16'd2097;  // 0.002 Ts
+  localparam logic [STEP_W-1:0] STEP_LEARN_MIN = 16'd1510;  // 0.8 x the lowest step written
   localparam logic [SETTLE_W-1:0] SETTLE_MIN = 3'd1;
   localparam logic [SETTLE_W-1:0] SETTLE_MAX = 3'd5;
   localparam logic [SETTLE_W-1:0] SETTLE_RESET = 3'd4;

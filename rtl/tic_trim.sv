@@ -136,9 +136,11 @@ module tic_trim
 
   // A switch on the request slot advances the generation at the request edge, so the request is
   // stale and dropped.
+  // A calibration reset requested at the edge before the request edge shows as pending only in the
+  // next slot's link, and it refuses the request as well.
   assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy && !auto_start_q &&
-                   !ctx_link_i.apply_pending && !ctx_link_i.cal_pending && !ctx_link_i.switch_take &&
-                   auto_event_i.gen == gen_i;
+                   !ctx_link_i.apply_pending && !ctx_link_i.cal_pending && !ctx_next_i.cal_pending &&
+                   !ctx_link_i.switch_take && auto_event_i.gen == gen_i;
   assign auto_accept = auto_request && auto_ok;
   assign auto_dropped = auto_request && !auto_ok;
 
@@ -649,7 +651,7 @@ module tic_trim
   for (genvar m = 0; m < MODES; m++) begin : g_mode_assert
     for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
       a_step_range :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) step_q[m][l] >= trim_step_t'(1888));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) step_q[m][l] >= STEP_LEARN_MIN);
     end
   end
 

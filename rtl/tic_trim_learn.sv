@@ -32,7 +32,7 @@ module tic_trim_learn
   localparam int unsigned START_W = TREND_W + 1;  // x0 + trend
   localparam int unsigned OBS_W = START_W + 1;
   localparam int unsigned LEARN_W = OBS_W + 1;
-  localparam logic signed [LEARN_W-1:0] LEARN_MIN = LEARN_W'(1888);
+  localparam logic signed [LEARN_W-1:0] LEARN_MIN = LEARN_W'(STEP_LEARN_MIN);
   localparam logic signed [LEARN_W-1:0] LEARN_MAX = LEARN_W'(65535);
   localparam int unsigned LIMIT_SHIFT = 3;  // trend bound is step / 8
 

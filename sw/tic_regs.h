@@ -376,7 +376,8 @@
 #define TIC_TRIM_CODE_MASK         0x0000007fu
 #define TIC_TRIM_CODE_RESET        64u
 #define TIC_TRIM_STEP_MASK         0x0000ffffu
-#define TIC_TRIM_STEP_MIN          1888u
+#define TIC_TRIM_STEP_MIN          1888u   /* lowest value a write accepts */
+#define TIC_TRIM_STEP_LEARNED_MIN  1510u   /* lowest value step learning leaves */
 #define TIC_TRIM_STEP_RESET        2097u
 
 #endif

@@ -128,7 +128,7 @@ module tic_solve_track_tb;
     for (int unsigned l = 0; l < LANES; l++) begin
       solve_req.skew[l] = skew_t'($urandom_range(2 * 31457) - 31457);
       solve_req.code[l] = trim_code_t'($urandom_range(127));
-      solve_req.step[l] = trim_step_t'($urandom_range(4000, 1888));
+      solve_req.step[l] = trim_step_t'($urandom_range(4000, 1510));
       track_req.skew[l] = solve_req.skew[l];
       track_req.frac[l] = TRACK_FRAC'($urandom());
     end

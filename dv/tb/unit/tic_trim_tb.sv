@@ -9,6 +9,7 @@ module tic_trim_tb;
   localparam int CODE_TOP = 127;
   localparam int STEP_RESET = 2097;
   localparam int STEP_LOW = 1888;
+  localparam int LEARN_LOW = 1510;
   localparam int STEP_HIGH = 65535;
   localparam int SKEW_LIMIT = 31457;
   localparam int THRESHOLD_LOW = 1048;
@@ -349,8 +350,10 @@ module tic_trim_tb;
     exp_refused = move_req && !soft_ok;
     auto_req = (req_acquire || req_track) &&
         form_request(req_mask, req_new, req_pair, req_dir, rail);
+    // A calibration reset requested in this cycle is pending after the slot and refuses it too.
     auto_ok = !freeze && req_enable && !ev_busy && !start_auto && !plan_now.apply_pending &&
-              !plan_now.cal_pending && !plan_now.switch_take && req_gen == gen_now;
+              !plan_now.cal_pending && !plan_next.cal_pending && !plan_now.switch_take &&
+              req_gen == gen_now;
     auto_accept = auto_req && auto_ok;
     exp_accepted = auto_accept;
     exp_dropped = auto_req && !auto_ok;
@@ -421,8 +424,8 @@ module tic_trim_tb;
             // The observation takes off the trend that the channel had when it was armed.
             int obs = v[l] - learn_x0[l] - learn_trend[l];
             int scaled = obs >>> learn_shift;
-            new_step[l] = clamp(longint'(step[mode][l]) - longint'(learn_dir[l]) * scaled, STEP_LOW,
-                                STEP_HIGH);
+            new_step[l] = clamp(longint'(step[mode][l]) - longint'(learn_dir[l]) * scaled,
+                                LEARN_LOW, STEP_HIGH);
             new_step_valid[l] = 1;
             learner[l] = IDLE;
             count_learned++;
@@ -841,7 +844,7 @@ module tic_trim_tb;
     freeze = 0;
     for (int l = 0; l < M; l++) begin
       true_step[l] =
-          clamp(longint'(STEP_RESET) * longint'(pick(800, 1200)) / 1000, STEP_LOW, STEP_HIGH);
+          clamp(longint'(STEP_RESET) * longint'(pick(800, 1200)) / 1000, LEARN_LOW, STEP_HIGH);
       plant_active[l] = 0;
       work[mode][l] = 0;
     end
