@@ -47,6 +47,7 @@ localparam longint CAPTURE_DONE_DELAY = 16;
 localparam longint ELIGIBLE_MAX = 64'sd131072;
 localparam longint ACC_LIMIT = 64'sd1 <<< 48;
 localparam int TRACK_SCALE = 256;  // fraction bits of d kept by the tracker
+localparam int LEARN_STEP_MIN = 1510;  // a true step 20% short of the lowest register step
 localparam int LEARN_STEP_MAX = 65535;
 
 typedef enum int {
@@ -246,7 +247,7 @@ class tic_est_slot;
   bit clear[2];  // sequencer clear of the group at this window start
   bit eligible[2];
   int beta_k;
-  bit recursive;
+  bit block[2];  // block-mode MSD bank of the group, as its window set it
   int block_log2;
   int z[M];
   longint u[M][3];
@@ -260,6 +261,7 @@ class tic_window;
   int mode;
   int gen;
   bit ended;
+  bit block[2];  // MSD bank mode of the group, fixed when the first slot is at the tap
 
   // ungated sums
   longint sum_c1[2];
@@ -310,6 +312,7 @@ class tic_window;
       solve_range[g] = 0;
       solve_rail[g] = 0;
       solve_clamps[g] = 0;
+      block[g] = 0;
     end
     foreach (sum_z[l]) begin
       sum_z[l] = 0;

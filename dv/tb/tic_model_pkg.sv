@@ -1464,9 +1464,15 @@ package tic_model_pkg;
         window.mode = t.mode;
         window_open = 1;
         sequencer_clears_due(e);
+
+        // The bank mode holds for the whole window, even when the sequencer moves on before the
+        // estimators take its later slots.
+        for (int g = 0; g < groups_of(t.mode); g++) begin
+          window.block[g] = seq[t.mode][g].state == SEQ_ACQUIRE && !window.cfg.recursive;
+        end
       end
       e.beta_k = window.cfg.beta_k;
-      e.recursive = window.cfg.recursive;
+      e.block = window.block;
       e.block_log2 = window.cfg.block_log2;
       e.z = t.z;
 
@@ -1514,7 +1520,7 @@ package tic_model_pkg;
       if (e.restart) restart_clear();
       for (int g = 0; g < groups_of(e.mode); g++) if (e.clear[g]) sequencer_clear(e, g);
       for (int g = 0; g < groups_of(e.mode); g++) begin
-        bit block = seq[e.mode][g].state == SEQ_ACQUIRE && !e.recursive;
+        bit block = e.block[g];
         if (!e.eligible[g]) continue;
         for (int c = 0; c < k_size; c++) begin
           int l = g * k_size + c;
@@ -1786,7 +1792,8 @@ package tic_model_pkg;
           longint observed = v - learner[mode][l].x0 - learner[mode][l].armed_trend;
           longint next = longint'(step[mode][l]) -
               longint'(learner[mode][l].direction) * (observed >>> w.cfg.learn_shift);
-          step[mode][l] = int'(clamp_long(next, longint'(STEP_LOWEST), longint'(LEARN_STEP_MAX)));
+          step[mode][l] =
+              int'(clamp_long(next, longint'(LEARN_STEP_MIN), longint'(LEARN_STEP_MAX)));
           learner[mode][l].state = LEARN_IDLE;
           if (verbose)
             $display(
@@ -1864,17 +1871,19 @@ package tic_model_pkg;
     endfunction
 
     // Acceptance of the request of edge k, decided on the state after slot k - 1 and taking
-    // effect after slot k, as for a software move
+    // effect after slot k, as for a software move. Unlike a move it is no transfer but a decision
+    // of slot k, so STATUS shows it first to a read that completes at edge k + 2.
     function void event_accept(longint k);
       tic_window w = event_window;
       int k_size = k_of(w.mode);
       bit mask[M];
       int codes[M];
       int skews[M];
+      int m = (switch_next >= 0) ? switch_next : mode;  // running mode after slot k - 1
       event_window = null;
       foreach (mask[l]) begin
         mask[l]  = 0;
-        codes[l] = code[mode][l];
+        codes[l] = code[m][l];
         skews[l] = 0;
       end
       if (w.request_acquire) begin
@@ -1891,6 +1900,11 @@ package tic_model_pkg;
           drop_auto(k, "acquisition");
           return;
         end
+        if (switch_next >= 0) begin
+          repeat_pass(w.mode, g);
+          switch_cancel(k, "acquisition");
+          return;
+        end
         seq[w.mode][g].phase = PHASE_LANDING;
         accept_auto(k, w, EVENT_ACQUIRE, mask, codes, skews);
       end else if (w.request_track) begin
@@ -1899,18 +1913,18 @@ package tic_model_pkg;
           if (!w.tracker_ran[g]) continue;
           for (int c = 0; c < k_size; c++) begin
             int l = g * k_size + c;
-            int d = work[mode].skew[l];
+            int d = work[m].skew[l];
             int direction = (d > 0) ? 1 : -1;
             if (c == w.cfg.est_ref % k_size) continue;
             if (d <= w.cfg.threshold && d >= -w.cfg.threshold) continue;
-            if (code[mode][l] + direction > 127 || code[mode][l] + direction < 0) begin
+            if (code[m][l] + direction > 127 || code[m][l] + direction < 0) begin
               irq_status[IRQ_BIT_TRIM_RAIL] = 1;
               continue;
             end
             mask[l] = 1;
             any = 1;
-            codes[l] = code[mode][l] + direction;
-            skews[l] = clamp_skew(longint'(d) - longint'(direction) * longint'(step[mode][l]));
+            codes[l] = code[m][l] + direction;
+            skews[l] = clamp_skew(longint'(d) - longint'(direction) * longint'(step[m][l]));
           end
         end
         if (!any) return;
@@ -1918,8 +1932,20 @@ package tic_model_pkg;
           drop_auto(k, "tracking");
           return;
         end
+        if (switch_next >= 0) begin
+          switch_cancel(k, "tracking");
+          return;
+        end
         accept_auto(k, w, EVENT_TRACK, mask, codes, skews);
       end
+    endfunction
+
+    // A switch taken on slot k meets the event accepted at edge k. It cancels the event as a busy
+    // one whose strobe has not gone out, so nothing of the outgoing mode's event reaches the new mode.
+    function void switch_cancel(longint k, string what);
+      err_set_next[ERR_MOVE_REFUSED] = 1;
+      if (verbose)
+        $display("[MODEL] slot %0d: %s event cancelled by the switch on its slot", k, what);
     endfunction
 
     function void drop_auto(longint k, string what);
@@ -1936,7 +1962,6 @@ package tic_model_pkg;
       event_accept_slot = k;
       event_kind = kind;
       event_group = w.request_group;
-      view_event_busy = 1;
       epoch++;
       auto_accepted++;
       for (int l = 0; l < M; l++) begin

@@ -2366,11 +2366,224 @@ class tic_test_cal_irq extends tic_target_test;
   endtask
 endclass
 
+// 8. CUT ACQUISITION PASS
+// A pass whose solve is done is cut before its event by a mode switch, a calibration reset, a
+// skew load or a reference change. Its event must be dropped, and the estimators and bank mode of
+// the new generation are read back through snapshots for the scoreboard.
+class tic_test_pass_cut extends tic_cal_test;
+  localparam int BetaK = 6;
+  localparam int BlockLog2 = 7;
+  int est_ref;
+  int rounds;
+  int cuts;  // kinds to place, one bit each
+  int cut_count[4];
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new("pass_cut", vif, seed);
+    watchdog_cycles = 1500000;
+    est_ref = 0;
+    rounds = (LANES > 8) ? 1 : 2;
+    cuts = 15;
+    void'($value$plusargs("CUTS=%d", cuts));
+    foreach (cut_count[kind]) cut_count[kind] = 0;
+  endfunction
+
+  function string cut_name(int kind);
+    case (kind)
+      0: return "mode switch";
+      1: return "calibration reset";
+      2: return "skew load";
+      default: return "reference change";
+    endcase
+  endfunction
+
+  function bit [31:0] est_ctrl(int ref_channel);
+    return {7'b0, 1'b1, 3'b0, 5'(ref_channel), 3'b0, 5'(BlockLog2), 2'b0, 5'(BetaK), 1'b0};
+  endfunction
+
+  // Staging skews copied from the working set, so that the load leaves the corrector as it is
+  task stage_present_skews();
+    bit [31:0] data;
+    for (int l = 0; l < LANES; l++) begin
+      rd(BASE_SKEW + 4 * l, data);
+      wr(BASE_SKEW_STAGE + 4 * l, data);
+    end
+  endtask
+
+  // A decision of the running mode that completes a pass while no event or request is waiting,
+  // so that a cut written now is taken well before the event request
+  task wait_solved(output longint last, output bit found);
+    found = 0;
+    last  = -1;
+    for (int i = 0; i < 80 && !found; i++) begin
+      tic_window w;
+
+      // Passes that were not cut land meanwhile, so acquisition can run out of passes
+      if (sb.model.seq[sb.model.mode][0].state == SEQ_TRACK && !sb.model.cal_pending) begin
+        note("acquisition done, calibration reset to start it again");
+        wr(ADDR_CTRL, 32'h2);
+      end
+      wait_decisions(1);
+      w = sb.model.last_decision;
+      if (w.mode != sb.model.mode || !(w.solved[0] || w.solved[1])) continue;
+      if (sb.model.event_busy || sb.model.cal_pending || sb.model.apply_pending ||
+          sb.model.switch_pending)
+        continue;
+      if (slot_now() + 64 > w.last + EVENT_EDGE) continue;
+      last  = w.last;
+      found = 1;
+    end
+  endtask
+
+  task wait_cal_taken(int limit);
+    model_sync();
+    for (int i = 0; i < limit && sb.model.cal_pending; i++) begin
+      @(vif.drv_cb);
+      model_sync();
+    end
+    check(!sb.model.cal_pending, "calibration reset taken in time");
+  endtask
+
+  // The cut itself, written a few slots after the read point. Returns the slot that advances
+  // the generation.
+  task cut(int kind, output longint taken);
+    longint e = slot_edge(slot_now() + longint'(rng.range(6, 30)));
+    case (kind)
+      0: begin
+        wr_at(ADDR_MODE, {30'b0, 1'b0, 1'(1 - sb.model.mode)}, e);
+        wait_switch_taken(100);
+        taken = sb.model.commits[$].slot;
+        env.fe.set_mode(1'(sb.model.mode), identity_map());
+      end
+      1: begin
+        wr_at(ADDR_CTRL, 32'h2, e);
+        wait_cal_taken(100);
+        taken = sb.model.strobe_slots[$];
+      end
+      2: begin
+        wr_at(ADDR_CTRL, 32'h1, e);
+        wr(ADDR_APPLY, 32'h4);
+        wait_apply_taken(100);
+        taken = sb.model.commits[$].slot;
+        freeze(0);
+      end
+      default: begin
+        int k_size = channels();
+        int ref_channel = (est_ref % k_size + rng.range(1, k_size - 1)) % k_size;
+        wr_at(ADDR_EST_CTRL, est_ctrl(ref_channel), e);
+        est_ref = ref_channel;
+        taken   = last_apb_slot() + 1;
+      end
+    endcase
+  endtask
+
+  task cut_case(int kind);
+    longint last;
+    longint request;
+    longint taken;
+    longint window_slots;
+    longint own_edge = -1;
+    int strobes = 0;
+    bit found;
+    bit [31:0] data;
+    longint value[6][LANES];
+
+    if (kind == 2) stage_present_skews();
+    wr(ADDR_ERR, 32'h3F);
+    wait_solved(last, found);
+    if (!found) begin
+      check(0, $sformatf("a pass completes for the %s case within 80 windows", cut_name(kind)));
+      return;
+    end
+    request = last + EVENT_EDGE;
+    window_slots = longint'(1) << sb.model.window.cfg.window_log2;
+    flags.clear();
+    cut(kind, taken);
+    if (kind <= 1) own_edge = slot_edge(taken) + 1;
+    check(taken < request - 1, $sformatf(
+          "%s taken on slot E + %0d, before the event request at E + %0d",
+          cut_name(
+              kind
+          ),
+          taken - last,
+          EVENT_EDGE
+          ));
+    note($sformatf(
+         "%s cuts the pass decided at E = %0d, taken on slot E + %0d",
+         cut_name(
+             kind
+         ),
+         last,
+         taken - last
+         ));
+    cut_count[kind]++;
+
+    // The event of the old generation is dropped and nothing of it is strobed
+    wait_slot(request + 2);
+    rd(ADDR_ERR, data);
+    check(data[ERR_AUTO_DROPPED] && sb.model.err[ERR_AUTO_DROPPED], $sformatf(
+          "%s: the pass's event is dropped (ERR %02h, model %02h)",
+          cut_name(
+              kind
+          ),
+          data[5:0],
+          sb.model.err
+          ));
+    wait_slot(request + window_slots);
+    foreach (flags.strobe_edges[i]) if (flags.strobe_edges[i] != own_edge) strobes++;
+    check(strobes == 0, $sformatf(
+          "%s: no strobe but the cut's own up to E + %0d (%0d seen)",
+          cut_name(
+              kind
+          ),
+          EVENT_EDGE + window_slots,
+          strobes
+          ));
+
+    // Estimators of the new generation after the window that a stray repeat clear would hit,
+    // and after the one behind it
+    for (int i = 0; i < 2; i++) begin
+      if (i == 0) wait_window_after(request);
+      else wait_decisions(1);
+      snapshot_all(value);
+      read_plane_status();
+    end
+  endtask
+
+  virtual task body();
+    int order[4] = '{0, 1, 2, 3};
+    env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    hw_reset();
+    wr(ADDR_ACQ_SETTLED, 2);
+    wr(ADDR_ACQ_PASSES, 15);
+    wr(ADDR_EST_CTRL, est_ctrl(est_ref));
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 3; i > 0; i--) begin
+        int j = rng.range(0, i);
+        int t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+      foreach (order[i]) if (cuts[order[i]]) cut_case(order[i]);
+    end
+    foreach (cut_count[kind])
+      check(cut_count[kind] == (cuts[kind] ? rounds : 0), $sformatf(
+            "%s placed in %0d of %0d rounds", cut_name(kind), cut_count[kind], rounds));
+  endtask
+endclass
+
 // FACTORY
 function automatic tic_test cal_test_for(string name, virtual tic_tb_if vif, longint unsigned seed);
   case (name)
     "cal_experiment1": begin
       tic_test_cal_experiment1 t = new(vif, seed);
+      return t;
+    end
+    "pass_cut": begin
+      tic_test_pass_cut t = new(vif, seed);
       return t;
     end
     "cal_spurs_single", "cal_spurs_dual": begin

@@ -375,10 +375,16 @@ class tic_test_track_learn extends tic_track_test;
         if (noise_events > 1.0 / (1.0 - contraction)) noise_events = 1.0 / (1.0 - contraction);
         bound = start * (contraction ** real'(learned[l])) + noise_events * tolerance;
 
-        // A true step below the lowest legal step can only be approached down to that step
-        if (bound < real'(STEP_LOWEST) - truth) bound = real'(STEP_LOWEST) - truth;
-        check(step[c] >= STEP_LOWEST && step[c] <= StepHighest, $sformatf(
-              "group %0d channel %0d: step %0d within 1888 to 65535", g, c, step[c]));
+        // A true step below the lowest learned step can only be approached down to that step
+        if (bound < real'(LEARN_STEP_MIN) - truth) bound = real'(LEARN_STEP_MIN) - truth;
+        check(step[c] >= LEARN_STEP_MIN && step[c] <= StepHighest, $sformatf(
+              "group %0d channel %0d: step %0d within %0d to %0d",
+              g,
+              c,
+              step[c],
+              LEARN_STEP_MIN,
+              StepHighest
+              ));
         note($sformatf(
              "SUMMARY learn %0d %s seed %0d group %0d channel %0d true %0.1f learned %0d nominal error %0.1f learned error %0.1f bound %0.1f tolerance %0.1f events %0d learned %0d",
              LANES,
