@@ -607,10 +607,13 @@ with k = BETA_K of the window, eq. (11) with beta = 2^-k:
    S <- S - (S >> k) + ((x + 2^(k - 17)) >> (k - 16))      k > 16
 
 The shifts are logical for C and P and arithmetic for A. S settles at 2^16 times the mean of x. P and A
-always use this recursion. C uses it too, except while the group's MSD bank is in block mode (an
-acquisition pass with RECURSIVE = 0), where C <- C + u for the first N = 2^b eligible slots after the
+always use this recursion. C uses it too, except while the group's MSD bank is in block mode, where C <- C + u for the first N = 2^b eligible slots after the
 clear (b = BLOCK_LOG2), eq. (10), and later eligible slots leave C unchanged. The sum of 2^16 values
-below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input.
+below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input. The bank mode
+of a group is fixed for a whole window: block mode when the group collects an acquisition pass (from
+the clear that starts or repeats the pass until the clear that follows its last landing) and RECURSIVE
+is 0 in the window's registers, which are those after edge S + 16 (Windows), and recursive mode
+otherwise.
 
 At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
 E if the window qualifies and is marked valid, and otherwise its live state is restored from the
@@ -851,9 +854,12 @@ and would step up (or down) is not moved, and ``IRQ_STATUS.TRIM_RAIL`` is set.
 An automatic event is accepted at its request edge k when FREEZE is 0, ENABLE is set, no event is busy,
 no apply is pending, no calibration reset is pending and the generation is the present one. Otherwise it
 is dropped and ``ERR.AUTO_DROPPED`` is set. Like a software move, it is decided on the state after slot
-k - 1 and takes effect after slot k. An accepted event follows the rules of every trim event
-(Trim events): its strobe slot is the first slot of at least k + TRIM_PREP with two banks free, and its
-held pairs land with a landing commit.
+k - 1 and takes effect after slot k, so ``STATUS.TRIM_BUSY`` shows it first to a read that completes at
+edge k + 2. Its channels and codes come from the mode running after slot k - 1, and a mode switch taken
+on slot k cancels it like any busy event whose strobe has not gone out (``ERR.MOVE_REFUSED``), and an
+acquisition pass cut this way repeats when its mode returns. An accepted event follows the rules of
+every trim event (Trim events): its strobe slot is the first slot of at least k + TRIM_PREP with two
+banks free, and its held pairs land with a landing commit.
 
 Step learning
 -------------

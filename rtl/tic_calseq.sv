@@ -83,8 +83,8 @@ module tic_calseq
   logic [GROUPS-1:0] land_groups_q;
   logic [GROUPS-1:0] clear_d;
   logic [GROUPS-1:0] clear_q;
-  logic [GROUPS-1:0] block_d;
-  logic [GROUPS-1:0] block_q;
+  logic [GROUPS-1:0] acquire_d;
+  logic [GROUPS-1:0] acquire_q;
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a landing or a pass clear
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
   logic [GROUPS-1:0] pass_accepted;
@@ -489,8 +489,8 @@ module tic_calseq
 
   // PASS CLEARS
   // C of a group is cleared at the next window start when a pass starts, when a pass is repeated
-  // and when tracking starts. The bank mode only changes together with a clear, so a block sum
-  // never meets the recursion.
+  // and when tracking starts. The acquire level changes only together with a clear. tic_msd runs an
+  // acquiring group's bank in block mode unless the window's RECURSIVE is set.
   // A restart after the read point hands the estimators to another context, which the restart
   // itself clears, so the pass is not repeated on them. A skew load or a reference change leaves the
   // context in place, and the pass whose event it refuses is repeated with a clear.
@@ -522,31 +522,31 @@ module tic_calseq
   end
 
   always_comb begin
-    clear_d = pass_clear | land_clear;
-    block_d = block_q;
+    clear_d   = pass_clear | land_clear;
+    acquire_d = acquire_q;
     for (int g = 0; g < GROUPS; g++) begin
       if (land_clear[g]) begin
-        block_d[g] = state_q[mode][g] == CAL_ACQUIRE && !cfg.recursive;
+        acquire_d[g] = state_q[mode][g] == CAL_ACQUIRE;
       end else if (pass_clear[g]) begin
-        block_d[g] = !cfg.recursive;
+        acquire_d[g] = 1'b1;
       end
     end
     // A restart clears C anyway, so the new mode's level applies at once.
     if (ctx_link_i.switch_take) begin
       for (int g = 0; g < GROUPS; g++) begin
-        block_d[g] = state_q[ctx_link_i.switch_mode][g] == CAL_ACQUIRE && !cfg.recursive;
+        acquire_d[g] = state_q[ctx_link_i.switch_mode][g] == CAL_ACQUIRE;
       end
     end
     if (ctx_link_i.cal_take) begin
-      block_d = '0;
+      acquire_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_q <= '0;
+      acquire_q <= '0;
     end else begin
-      block_q <= block_d;
+      acquire_q <= acquire_d;
     end
   end
 
@@ -596,8 +596,8 @@ module tic_calseq
     end
   end
 
-  assign msd_ctrl_o.clear = clear_q;
-  assign msd_ctrl_o.block = block_q;
+  assign msd_ctrl_o.clear   = clear_q;
+  assign msd_ctrl_o.acquire = acquire_q;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -664,8 +664,8 @@ module tic_calseq
   `TIC_CALSEQ_ASSERT(a_repeat_context,
                      event_cycle && !context_kept |-> (clear_d & ~land_clear) == '0)
   `TIC_CALSEQ_ASSERT(
-      a_repeat_block,
-      event_cycle && restart_seen_q && !restart_now |-> ((block_d ^ block_q) & ~land_clear) == '0)
+      a_repeat_acquire,
+      event_cycle && restart_seen_q && !restart_now |-> ((acquire_d ^ acquire_q) & ~land_clear) == '0)
 
   `undef TIC_CALSEQ_ASSERT
 `endif

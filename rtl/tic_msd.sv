@@ -143,7 +143,7 @@ module tic_msd
       last_pos_q   <= pos_t'((1 << WINDOW_LOG2_MIN) - 1);
     end else if (start_q) begin
       window_cfg_q <= cfg_i;
-      block_q      <= ctrl_i.block;
+      block_q      <= cfg_i.recursive ? '0 : ctrl_i.acquire;
       block_mask_q <= ~((elig_count_t'(1) << cfg_i.block_log2) - elig_count_t'(1));
       beta_k_q     <= cfg_i.beta_k;
       last_pos_q   <= pos_t'((1 << cfg_i.window_log2) - 1);

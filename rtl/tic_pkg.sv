@@ -434,7 +434,7 @@ package tic_pkg;
   // Sequencer control of the MSD bank
   typedef struct packed {
     logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
-    logic [GROUPS-1:0] block;  // level, block mode (eq. (10)) for the group
+    logic [GROUPS-1:0] acquire;  // level, the group collects a pass, block mode unless RECURSIVE
   } msd_ctrl_t;
 
   // Committed mean and power

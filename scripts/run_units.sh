@@ -2,8 +2,8 @@
 set -uo pipefail
 
 # Builds every unit testbench of dv/tb/unit and runs it, by default on the small build and seed 1
-# (UNIT_SIZES="small large" and UNIT_SEEDS="1 2 3" widen the run). A run passes
-# with exit status 0, no error line and a line that ends in PASS, PASSED or "cycles checked".
+# (UNIT_SIZES="small large" and UNIT_SEEDS="1 2 3" widen the run, UNIT_TBS picks testbenches). A run
+# passes with exit status 0, no error line and a line that ends in PASS, PASSED or "cycles checked".
 # Width warnings are off because the testbenches mix int and longint arithmetic on purpose.
 build_dir=${BUILD:-build}/unit
 jobs=${JOBS:-$(nproc)}
@@ -40,7 +40,7 @@ run_unit() {
 
 export build_dir
 export -f run_unit
-tbs=$(cd dv/tb/unit && ls tic_*_tb.sv | sed 's/\.sv$//')
+tbs=${UNIT_TBS:-$(cd dv/tb/unit && ls tic_*_tb.sv | sed 's/\.sv$//')}
 [[ -n $tbs ]] || { echo "no unit testbenches"; exit 1; }
 results="$build_dir/results.txt"
 for tb in $tbs; do

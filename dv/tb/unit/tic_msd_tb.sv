@@ -404,7 +404,7 @@ module tic_msd_tb;
       window_rec_t rec;
       rec.latched  = 1'b1;
       rec.cfg      = drv_cfg;
-      rec.block    = drv_ctrl.block;
+      rec.block    = drv_cfg.recursive ? '0 : drv_ctrl.acquire;
       windows[s-2] = rec;
       tap_rec      = rec;
     end
@@ -703,7 +703,7 @@ module tic_msd_tb;
     if (decide_at.exists(edge_number) && !s4_test && !block_test && $urandom_range(0, 3) == 0) begin
       logic [GROUPS-1:0] flip;
       flip = 2'($urandom_range(1, 3));
-      ctrl.block = ctrl.block ^ flip;
+      ctrl.acquire = ctrl.acquire ^ flip;
       ctrl.clear = ctrl.clear | flip;
     end
 
@@ -758,7 +758,8 @@ module tic_msd_tb;
       style = STYLE_ALTERNATE;
       cfg.block_log2 = 5'(BLOCK_LOG2_MAX);
       cfg.window_log2 = 5'(WINDOW_LOG2_MAX);
-      ctrl.block = 2'b11;
+      ctrl.acquire = 2'b11;
+      cfg.recursive = 1'b0;
       gen_mode = clip_test ? MODE_DUAL : MODE_SINGLE;
       slots = 3 * (1 << WINDOW_LOG2_MAX);
     end
