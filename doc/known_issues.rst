@@ -17,7 +17,11 @@ Targets missed
   ripple stays in the offsets and gains as a fixed spatial error that no loop gain removes. Running the
   offset and gain loops on the window sums S1 and S2 removes that error (large single seed 5 reached
   -82.1 dBc in a trial) but lets the ripple of other tones through at a fixed loop gain (small build 36
-  of 40), so it needs a gain schedule like the tracker's and was not adopted. Tones within about
+  of 40), so it needs a gain schedule like the tracker's and was not adopted. Feeding the loops with the window
+average of A and P instead removed the fixed error in a second trial (the seven large misses reached
+-65.8 to -83.0 dBc, every small run -75.8 dBc or better), but its half-window delay made the loops at
+the higher gains of ``og_loops`` and ``og_drift`` miss their accuracy checks and turned four passing
+large runs into misses, so it was not adopted either. Tones within about
   fs/(KW) of an odd multiple of fs/(2K) fail the variance-spread check in every window and are never
   calibrated (large dual seeds 10 and 20 at K = 16).
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left 0.0020 and
@@ -54,16 +58,12 @@ Targets missed
 Failing tests
 =============
 
-- ``param_changes`` small seed 2: after one write of EST_CTRL changes RECURSIVE, BLOCK_LOG2 and EST_REF,
-  the next pass gives other codes. The RTL takes block or recursive mode per window at the tap, the
-  model per slot from the sequencer state, and the specification does not settle it.
-- ``inflight`` small: a pass whose event is requested on the edge where a pending calibration reset is
-  taken is not refused with ``ERR.AUTO_DROPPED``; the large build also shows ``ERR.MOVE_REFUSED`` after a
-  mode switch at E + 255.
+- ``inflight`` small seed 1 and large seed 2: a tracking request at edge k that follows a mode switch
+  taken on slot k - 1 sets ``ERR.AUTO_DROPPED``. The specification builds the event from the mode running
+  after slot k - 1, where no channel moves, so no event is made and nothing is dropped. The RTL judges the
+  moves on the old mode's working set. The request is refused either way, so only the error bit differs.
 - ``qual_cases`` large: the offsets carry the spatial ripple of the first bullet above when the
   silence case starts, so silence keeps power above QUAL_POWER and fails only the variance ratio.
-- ``acq_sigma2`` 4: a ``STATUS`` read at edge k + 1 after an automatic event is accepted at edge k shows
-  TRIM_BUSY in the model and not in the RTL, whose timing follows the specification's read rule.
 
 Checks not yet in CI
 ====================
@@ -75,11 +75,6 @@ Checks not yet in CI
 Weaknesses found by reasoning
 =============================
 
-- A learned trim step is clamped at 1888 (0.0018 Ts), but a true step can be 20% short of that, so a
-  channel whose step is more than 10% short of nominal cannot learn its true step.
-- The pass-repeat clear at E + CAL_EVENT is not gated by the generation check, so after a mode switch
-  cuts a pass it can clear C of the running mode's group and set its bank to block mode. Found by
-  reading, not tested.
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
   with the old codes but corrected with the new set. The error is second order in the step and limited
   to the lanes next to the frame edge of one frame.
