@@ -217,8 +217,10 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
      - A mode switch while a pass is in the solver let the pass land as an event on the new mode.
      - Every slot carries a generation that switches, calibration resets, skew loads and reference
        changes advance. No write-back or event request of a window goes out once the generation has moved
-       on, and tic_trim refuses an event of an old generation.
-     - ``inflight``.
+       on, and tic_trim refuses an event of an old generation. A pass cut by a restart makes no
+       repeat clear on the estimators that the restart handed to another context.
+     - ``inflight``, ``pass_cut`` (a switch, a calibration reset, a skew load and a reference change
+       between a pass's read point and its event).
    * - C6
      - low
      - v = C - 2 sigma^2 compared a per-sample noise term with an accumulated C.
