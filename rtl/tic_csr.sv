@@ -601,6 +601,25 @@ module tic_csr
     capture_ctrl_word.done = capture_status_i.done;
   end
 
+  // The working-set word of every mode is picked by field and lane first, so the running mode
+  // selects between two words at the end of the read path instead of steering every lane.
+  logic [MODES-1:0][APB_DW-1:0] work_word;
+
+  always_comb begin
+    for (int unsigned mode = 0; mode < MODES; mode++) begin
+      case (sel_q)
+        SEL_OFFSET: work_word[mode] = APB_DW'(ctx_status_i.work_sets[mode][lane_q].offset);
+        SEL_GAIN:   work_word[mode] = APB_DW'(ctx_status_i.work_sets[mode][lane_q].gain);
+        SEL_SKEW:   work_word[mode] = APB_DW'(ctx_status_i.work_sets[mode][lane_q].skew);
+        default:    work_word[mode] = APB_DW'(ctx_status_i.work_sets[mode][lane_q].esq);
+      endcase
+    end
+  end
+
+  // The running working set itself goes to the calibration plane only.
+  logic unused_work_set;
+  assign unused_work_set = ^ctx_status_i.work_set;
+
   // Signed fields are widened through their signed types, so they read back sign extended.
   always_comb begin
     case (sel_q)
@@ -623,10 +642,10 @@ module tic_csr
       SEL_GAIN_STAGE:      read_data = APB_DW'(ctx_status_i.stage_set[lane_q].gain);
       SEL_SKEW_STAGE:      read_data = APB_DW'(ctx_status_i.stage_set[lane_q].skew);
       SEL_ESQ_STAGE:       read_data = APB_DW'(ctx_status_i.stage_set[lane_q].esq);
-      SEL_OFFSET:          read_data = APB_DW'(ctx_status_i.work_set[lane_q].offset);
-      SEL_GAIN:            read_data = APB_DW'(ctx_status_i.work_set[lane_q].gain);
-      SEL_SKEW:            read_data = APB_DW'(ctx_status_i.work_set[lane_q].skew);
-      SEL_ESQ:             read_data = APB_DW'(ctx_status_i.work_set[lane_q].esq);
+      SEL_OFFSET:          read_data = work_word[ctx_status_i.mode];
+      SEL_GAIN:            read_data = work_word[ctx_status_i.mode];
+      SEL_SKEW:            read_data = work_word[ctx_status_i.mode];
+      SEL_ESQ:             read_data = work_word[ctx_status_i.mode];
       SEL_TRIM_STAGE:      read_data = APB_DW'(stage_code_q[lane_q]);
       SEL_TRIM_CODE:       read_data = APB_DW'(trim_status_i.code[lane_q]);
       SEL_TRIM_STEP:       read_data = APB_DW'(trim_status_i.step[lane_q]);
@@ -693,6 +712,10 @@ module tic_csr
   `TIC_CSR_ASSERT(a_settle_in_range, (settle_q >= SETTLE_MIN) && (settle_q <= SETTLE_MAX))
   `TIC_CSR_ASSERT(a_pattern_defined, pattern_q != pattern_e'(2'd3))
   `TIC_CSR_ASSERT(a_irq_follows_flags, irq_o == |(irq_status_q & irq_enable_q))
+
+  // Working-set read
+  `TIC_CSR_ASSERT(a_work_set_running,
+                  ctx_status_i.work_sets[ctx_status_i.mode] == ctx_status_i.work_set)
 
   // Known control
   `TIC_CSR_ASSERT(a_pulses_known, !$isunknown(pulses))

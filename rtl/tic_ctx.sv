@@ -24,6 +24,13 @@ module tic_ctx
   localparam logic [2:0] FREE_ALL = 3'(BANKS - 1);
   localparam logic [2:0] FREE_EVENT = 3'd2;
 
+  // Running mode copies
+  localparam int unsigned MODE_COPIES = 4;
+  localparam int unsigned COPY_STATUS = 0;  // register block and sequencer
+  localparam int unsigned COPY_WORK = 1;  // working set to the calibration plane
+  localparam int unsigned COPY_LINK = 2;  // trim unit
+  localparam int unsigned COPY_SKEW = 3;  // working skews to the trim unit
+
   // Pending apply
   logic                    apply_pending_q;
   logic                    apply_pending_d;
@@ -352,6 +359,28 @@ module tic_ctx
     end
   end
 
+  // RUNNING MODE COPIES
+  mode_e [MODE_COPIES-1:0] mode_copy_q;
+  mode_e                   link_mode_next;
+  mode_e                   skew_mode_next;
+
+  // Each consumer of the running mode reads its own copy of mode_q, loaded from mode_next in the
+  // same cycle, because the one mode register would steer every lane's working-set select.
+  for (genvar c = 0; c < MODE_COPIES; c++) begin : g_mode_copy
+    tic_copy_reg #(
+        .T    (mode_e),
+        .RESET(MODE_SINGLE)
+    ) u_copy (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (mode_next),
+        .q_o   (mode_copy_q[c])
+    );
+  end
+
+  assign link_mode_next = switch_take ? switch_mode_q : mode_copy_q[COPY_LINK];
+  assign skew_mode_next = switch_take ? switch_mode_q : mode_copy_q[COPY_SKEW];
+
   // COMMIT BANKS
   // The committed snapshot of slot n is the running working set after edge n + 1, so the bank is
   // written at edge n + 2 from flops. The first stage that reads it samples slot n's tag at edge
@@ -430,7 +459,7 @@ module tic_ctx
 
   // STATUS AND LINKS
   always_comb begin
-    status_o.mode           = mode_q;
+    status_o.mode           = mode_copy_q[COPY_STATUS];
     status_o.apply_pending  = apply_pending_q;
     status_o.switch_pending = switch_pending_q;
     status_o.sync_held      = sync_held;
@@ -440,7 +469,8 @@ module tic_ctx
     status_o.bank           = cur;
     status_o.free_banks     = free_count;
     status_o.stage_set      = stage_q;
-    status_o.work_set       = work_q[mode_q];
+    status_o.work_set       = work_q[mode_copy_q[COPY_WORK]];
+    status_o.work_sets      = work_q;
   end
 
   always_comb begin
@@ -450,9 +480,9 @@ module tic_ctx
     ctx_link_o.cal_take      = cal_take;
     ctx_link_o.apply_pending = apply_pending_q;
     ctx_link_o.cal_pending   = cal_pending_q;
-    ctx_link_o.mode          = mode_q;
+    ctx_link_o.mode          = mode_copy_q[COPY_LINK];
     for (int l = 0; l < LANES; l++) begin
-      ctx_link_o.work_skew[l] = work_q[mode_q][l].skew;
+      ctx_link_o.work_skew[l] = work_q[mode_copy_q[COPY_SKEW]][l].skew;
     end
   end
 
@@ -463,9 +493,9 @@ module tic_ctx
     ctx_next_o.cal_take      = cal_take_next;
     ctx_next_o.apply_pending = apply_pending_d;
     ctx_next_o.cal_pending   = cal_pending_d;
-    ctx_next_o.mode          = mode_next;
+    ctx_next_o.mode          = link_mode_next;
     for (int l = 0; l < LANES; l++) begin
-      ctx_next_o.work_skew[l] = work_d[mode_next][l].skew;
+      ctx_next_o.work_skew[l] = work_d[skew_mode_next][l].skew;
     end
   end
 
@@ -617,6 +647,9 @@ module tic_ctx
   a_pending_reset_idles_trim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !cal_pending_q || !(trim_link_i.event_busy || trim_link_i.land_now));
+
+  a_mode_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_copy_q == {MODE_COPIES{mode_q}});
 
   a_loop_field :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

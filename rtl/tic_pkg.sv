@@ -248,6 +248,7 @@ package tic_pkg;
     logic [2:0] free_banks;
     coef_set_t  stage_set;
     coef_set_t  work_set;        // running mode
+    coef_set_t  [MODES-1:0] work_sets;  // every mode, for the register read
   } ctx_status_t;
 
   typedef struct packed {

@@ -5,6 +5,7 @@ rtl/tic_fir_pkg.sv
 rtl/tic_rst_sync.sv
 rtl/tic_ram_sp.sv
 rtl/tic_esq.sv
+rtl/tic_copy_reg.sv
 
 // UNITS
 rtl/tic_ingest.sv
