@@ -103,6 +103,27 @@ $(addprefix tb-,$(BUILDS)): tb-%:
 	  > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
 
+# COVERAGE
+# Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.
+# The simulator sits where scripts/run_tests.sh looks for it, under $(BUILD)/coverage.
+COVERAGE_WAIVERS := dv/coverage_waivers.vlt
+COVERAGE_MIN ?= 90
+
+.PHONY: coverage $(addprefix coverage-tb-,$(BUILDS))
+
+coverage: $(addprefix coverage-tb-,$(BUILDS))
+	BUILD=$(BUILD)/coverage JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  $(PYTHON) scripts/coverage.py --tests $(TESTS) --minimum $(COVERAGE_MIN)
+
+# The coverage runs are short, so their builds trade speed of simulation for speed of compilation.
+$(addprefix coverage-tb-,$(BUILDS)): SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+$(addprefix coverage-tb-,$(BUILDS)): coverage-tb-%:
+	@mkdir -p $(BUILD)/coverage/tb/$*
+	$(VERILATOR_SIM) --coverage-line --coverage-user --top-module $(TB_TOP) --Mdir $(BUILD)/coverage/tb/$* \
+	  $(LINT_WAIVERS) $(TB_WAIVERS) $(COVERAGE_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
+	  > $(BUILD)/coverage/tb/$*/build.log 2>&1 \
+	  || { cat $(BUILD)/coverage/tb/$*/build.log; echo "coverage testbench build $* failed"; exit 1; }
+
 # GENERATED COEFFICIENT TABLE
 fir:
 	$(PYTHON) scripts/gen_fir.py

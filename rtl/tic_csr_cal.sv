@@ -226,7 +226,9 @@ module tic_csr_cal
             cfg_q.filter[coef_mode_q][coef_index_q[1:0]] <=
                 track_coef_t'(write_data_i[TRACK_COEF_W-1:0]);
           end
-          default:            ;
+          // verilator coverage_off
+          default:            ;  // only writable registers reach this case
+          // verilator coverage_on
         endcase
       end
     end

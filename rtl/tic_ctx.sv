@@ -259,7 +259,9 @@ module tic_ctx
           stage_d[cmd_i.stage_lane].skew = skew_t'(cmd_i.stage_data);
           stage_d[cmd_i.stage_lane].esq  = stage_esq;
         end
-        default: ;
+        // verilator coverage_off
+        default: ;  // FIELD_ESQ is neither staged nor written back
+        // verilator coverage_on
       endcase
     end
   end
@@ -344,7 +346,9 @@ module tic_ctx
           work_d[mode_q][loop_lane_q].skew = skew_t'(loop_data_q);
           work_d[mode_q][loop_lane_q].esq  = loop_esq;
         end
-        default: ;
+        // verilator coverage_off
+        default: ;  // FIELD_ESQ is neither staged nor written back
+        // verilator coverage_on
       endcase
     end
   end

@@ -24,6 +24,8 @@ module tic_fd_fir
   typedef logic signed [D2_ACC_W-1:0] d2_acc_t;
   typedef logic [DIGITS-1:0] digits_t;
 
+  // Evaluated for localparams only
+  // verilator coverage_off
   // Canonical signed digit masks of a constant, for its added or its subtracted powers of two
   function automatic digits_t csd_mask(input int value, input logic subtracted);
     int rest;
@@ -39,6 +41,7 @@ module tic_fd_fir
     end
     return mask;
   endfunction
+  // verilator coverage_on
 
   function automatic tree_acc_t shift_add(input pair_t value, input digits_t plus,
                                           input digits_t minus);

@@ -12,6 +12,8 @@ module tic_fdcorr
   localparam int unsigned TAPS = 2 * FIR_REACH + 1;
   localparam int unsigned SOURCES = 3 * LANES;  // prev, cur and next lanes in that order
 
+  // Evaluated for localparams only
+  // verilator coverage_off
   // Index into source of one window tap, which crosses into frame n-1 or n+1 at a group edge
   function automatic int unsigned tap_source(input int unsigned lane, input int unsigned tap,
                                              input int unsigned size);
@@ -38,12 +40,16 @@ module tic_fdcorr
     end
     return used;
   endfunction
+  // verilator coverage_on
 
   localparam logic [SOURCES-1:0] USED = used_sources();
 
+  // The register decode and the loops keep every bank skew in range, so the clamp never acts
+  // verilator coverage_off
   function automatic skew_t clamp(input skew_t skew);
     return skew > SKEW_MAX ? SKEW_MAX : skew < SKEW_MIN ? SKEW_MIN : skew;
   endfunction
+  // verilator coverage_on
 
   typedef struct packed {
     frame_meta_t       meta;
@@ -145,6 +151,7 @@ module tic_fdcorr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // verilator coverage_off
   function automatic sample_t saturate(input corr_t value);
     if (value > corr_t'(32767)) begin
       return sample_t'(32767);
@@ -153,6 +160,7 @@ module tic_fdcorr
     end
     return sample_t'(value);
   endfunction
+  // verilator coverage_on
 
   default clocking @(posedge clk_i);
   endclocking

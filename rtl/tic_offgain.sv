@@ -16,6 +16,8 @@ module tic_offgain
     output og_result_t                 result_o
 );
 
+  // Evaluated for localparams only
+  // verilator coverage_off
   // Lanes of frames n-1 and n+1 that a derivative tap of some mode reaches
   function automatic logic [LANES-1:0] edge_lanes(input logic trailing);
     logic [LANES-1:0] lanes;
@@ -29,6 +31,7 @@ module tic_offgain
     end
     return lanes;
   endfunction
+  // verilator coverage_on
 
   localparam logic [LANES-1:0] PREV_LANES = edge_lanes(1'b1);
   localparam logic [LANES-1:0] NEXT_LANES = edge_lanes(1'b0);

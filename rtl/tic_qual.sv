@@ -121,28 +121,34 @@ module tic_qual
   // Largest of a running value and two new ones, from three comparisons side by side
   function automatic var_t max3(input var_t running, input var_t first, input var_t second);
     logic first_over, second_over, second_over_first;
+    var_t result;
     first_over        = first > running;
     second_over       = second > running;
     second_over_first = second > first;
     if (second_over && second_over_first) begin
-      return second;
+      result = second;
     end else if (first_over && !second_over_first) begin
-      return first;
+      result = first;
+    end else begin
+      result = running;
     end
-    return running;
+    return result;
   endfunction
 
   function automatic var_t min3(input var_t running, input var_t first, input var_t second);
     logic first_under, second_under, second_under_first;
+    var_t result;
     first_under        = first < running;
     second_under       = second < running;
     second_under_first = second < first;
     if (second_under && second_under_first) begin
-      return second;
+      result = second;
     end else if (first_under && !second_under_first) begin
-      return first;
+      result = first;
+    end else begin
+      result = running;
     end
-    return running;
+    return result;
   endfunction
 
   // STEP COUNTER
@@ -305,10 +311,13 @@ module tic_qual
   function automatic total_t tree_child(input total_t [LANES-1:1] nodes,
                                         input logic signed [LANES-1:0][LANE_SUM_W-1:0] leaves,
                                         input int unsigned index);
+    total_t child;
     if (index >= LANES) begin
-      return total_t'($signed(leaves[index-LANES]));
+      child = total_t'($signed(leaves[index-LANES]));
+    end else begin
+      child = nodes[index];
     end
-    return nodes[index];
+    return child;
   endfunction
 
   always_ff @(posedge clk_i) begin

@@ -551,9 +551,15 @@ module tic_solve
 
   // RESULT
   function automatic event_base_t base_of(total_t total);
-    if (total > BASE_TOP) return event_base_t'(BASE_TOP);
-    if (total < BASE_BOTTOM) return event_base_t'(BASE_BOTTOM);
-    return event_base_t'(total);
+    event_base_t base;
+    if (total > BASE_TOP) begin
+      base = event_base_t'(BASE_TOP);
+    end else if (total < BASE_BOTTOM) begin
+      base = event_base_t'(BASE_BOTTOM);
+    end else begin
+      base = event_base_t'(total);
+    end
+    return base;
   endfunction
 
   assign check_group = group_of(dual_q, check_lane_q);

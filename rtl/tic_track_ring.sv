@@ -183,12 +183,14 @@ module tic_track_ring
   endfunction
 
   function automatic logic [T3_W-1:0] cubic_of(logic [2:0] log2_ways);
+    logic [T3_W-1:0] cubic;
     unique case (log2_ways)
-      3'd2: return T3_W'(20);
-      3'd3: return T3_W'(120);
-      3'd4: return T3_W'(816);
-      default: return T3_W'(5984);
+      3'd2: cubic = T3_W'(20);
+      3'd3: cubic = T3_W'(120);
+      3'd4: cubic = T3_W'(816);
+      default: cubic = T3_W'(5984);
     endcase
+    return cubic;
   endfunction
 
   logic [2:0] kappa;
@@ -373,7 +375,9 @@ module tic_track_ring
             state_q <= RING_IDLE;
             done_q  <= 1'b1;
           end
-          default: state_q <= RING_IDLE;
+          // verilator coverage_off
+          default: state_q <= RING_IDLE;  // every state has its arm
+          // verilator coverage_on
         endcase
       end
     end

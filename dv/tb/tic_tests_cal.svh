@@ -2322,6 +2322,12 @@ class tic_test_cal_irq extends tic_target_test;
     exercise(IrqAcqDone, "ACQ_DONE");
     freeze(0);
 
+    // TRIM_RAIL from tracking, whose steps keep pushing channel 2 past code 127
+    wait_irq(IrqTrimRail, 200, "TRIM_RAIL from a tracking step");
+    rd(BASE_TRIM_CODE + 4 * 2, data);
+    check(data == 127, $sformatf("channel 2 code still at the rail (%0d)", data));
+    exercise(IrqTrimRail, "TRIM_RAIL from tracking");
+
     // QUAL_LOSS0 and QUAL_LOSS1: each group silenced after qualifying windows
     for (int g = 0; g < 2; g++) begin
       rd(AddrQualStatus, data);
