@@ -37,9 +37,9 @@ YOSYS := TMPDIR=/tmp yosys -q
 
 FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
 
-CI_TARGETS := lint elab test unit mutants
+CI_TARGETS := lint elab test unit coverage formal mutants
 
-.PHONY: ci lint elab test unit theory theory-quick fir format format-check mutants synth clean \
+.PHONY: ci lint elab test unit theory theory-quick fir format format-check mutants formal synth clean \
 	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
@@ -131,6 +131,41 @@ fir:
 # MUTANTS
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# FORMAL
+# Each proof runs in its own folder, and every proof runs even after another fails. sby exits
+# non-zero on a failed, undecided or broken proof. The proof tops then run under random traffic in
+# Verilator, so that every proof property also runs as a concurrent assertion. The landing proof
+# needs more than 15 minutes at its depth, so it runs only when named (FORMAL_PROOFS=tic_land).
+FORMAL_DIR := dv/formal
+FORMAL_PROOFS ?= tic_ring_core tic_ring
+FORMAL_SIM_SRCS := $(addprefix rtl/,tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv \
+	tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv) \
+	$(addprefix $(FORMAL_DIR)/,tic_formal_env.sv tic_ring_rule_check.sv tic_ring_proof.sv \
+	tic_land_check.sv tic_land_proof.sv tic_formal_sim.sv)
+FORMAL_SIM_SEEDS ?= 1 2 3
+
+formal:
+	@mkdir -p $(BUILD)/formal; failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  dir=$(BUILD)/formal/$$proof; start=$$(date +%s); \
+	  if TMPDIR=/tmp sby -f $(FORMAL_DIR)/$$proof.sby -d $$dir > $$dir.log 2>&1; then result=passed; \
+	  else result=FAILED; failed="$$failed $$proof"; fi; \
+	  grep -E "summary: (engine|successful|failed|counterexample)|DONE" $$dir.log || tail -n 20 $$dir.log; \
+	  echo "=== formal $$proof $$result in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	sim=$(BUILD)/formal/sim; mkdir -p $$sim; \
+	if $(VERILATOR_SIM) --top-module tic_formal_sim --Mdir $$sim +define+TIC_SMALL $(LINT_WAIVERS) \
+	  $(FORMAL_DIR)/formal_waivers.vlt $(FORMAL_SIM_SRCS) > $$sim/build.log 2>&1; then \
+	  for seed in $(FORMAL_SIM_SEEDS); do \
+	    log=$$sim/seed_$$seed.log; \
+	    if $$sim/Vtic_formal_sim +verilator+seed+$$seed > $$log 2>&1 && \
+	      ! grep -qE "%Error|Assertion failed" $$log && grep -q "TEST PASSED" $$log; then \
+	      echo "PASS formal_sim $$seed: $$(grep commits $$log)"; \
+	    else echo "FAIL formal_sim $$seed, see $$log"; failed="$$failed formal_sim_$$seed"; fi; \
+	  done; \
+	else cat $$sim/build.log; failed="$$failed formal_sim_build"; fi; \
+	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi
 
 # FORMAT
 format:
