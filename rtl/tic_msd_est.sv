@@ -113,16 +113,16 @@ module tic_msd_est
   // WINDOW PARAMETERS
   // The tap has moved on by the time a window reaches the lanes, so the term stage and the
   // accumulator stage keep their own copies, each taken as the window's first slot enters it.
-  logic        [       GROUPS-1:0] term_block_q;
-  logic        [              4:0] term_beta_k_q;
-  logic        [ LEFT_SHIFT_W-1:0] term_left_q;
-  logic        [RIGHT_SHIFT_W-1:0] term_right_q;
-  logic        [      ROUND_W-1:0] term_round_q;
-  elig_count_t                     term_mask_q;
-  logic        [       GROUPS-1:0] acc_block_q;
-  elig_count_t                     acc_mask_q;
-  select_t     [        LANES-1:0] acc_select_q;
-  select_t                         beta_select;
+  logic        [       GROUPS-1:0]           term_block_q;
+  logic        [              4:0]           term_beta_k_q;
+  logic        [ LEFT_SHIFT_W-1:0]           term_left_q;
+  logic        [RIGHT_SHIFT_W-1:0]           term_right_q;
+  logic        [      ROUND_W-1:0]           term_round_q;
+  elig_count_t                               term_mask_q;
+  logic        [       GROUPS-1:0]           acc_block_q;
+  elig_count_t                               acc_mask_q;
+  select_t     [        LANES-1:0][LAGS-1:0] acc_select_q;  // a copy per accumulator
+  select_t                                   beta_select;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,15 +151,31 @@ module tic_msd_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_block_q  <= '0;
-      acc_mask_q   <= '0;
-      acc_select_q <= '0;
+      acc_block_q <= '0;
+      acc_mask_q  <= '0;
     end else if (term_flags_q.first) begin
       acc_block_q <= term_block_q;
       acc_mask_q  <= term_mask_q;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        acc_select_q[lane] <= term_block_q[lane_group(lane, term_flags_q.mode)] ? '0 : beta_select;
-      end
+    end
+  end
+
+  // Each accumulator has its own register copy of the shift select, which synthesis would otherwise
+  // merge into one register per group steering every lane.
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_select
+    select_t select_new;
+
+    assign select_new = term_block_q[lane_group(lane, term_flags_q.mode)] ? '0 : beta_select;
+
+    for (genvar lag = 0; lag < LAGS; lag++) begin : gen_lag
+      tic_copy_reg #(
+          .T    (select_t),
+          .RESET('0)
+      ) u_select (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .d_i   (term_flags_q.first ? select_new : acc_select_q[lane][lag]),
+          .q_o   (acc_select_q[lane][lag])
+      );
     end
   end
 

@@ -20,7 +20,7 @@ module tic_msd_lane
     input logic [RIGHT_SHIFT_W-1:0] right_i,  // k - 16, or 0 when k <= 16
     input logic [ROUND_W-1:0] round_i,  // 2^(k - 17), or 0 when k <= 16
     // Accumulator stage, slot n in the cycle before edge n + 48
-    input logic [SHIFTS-1:0] select_i,  // static over a window
+    input logic [LAGS-1:0][SHIFTS-1:0] select_i,  // per lag, static over a window
     input logic add_i,
     input logic clear_i,
     input logic commit_i,
@@ -93,7 +93,7 @@ module tic_msd_lane
     ) u_acc (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .select_i   (select_i),
+        .select_i   (select_i[lag]),
         .term_i     (ACC_W'(term_q[lag])),
         .add_i      (add_i),
         .clear_i    (clear_i),

@@ -63,10 +63,10 @@ module tic_og_est
   end
 
   // TERM STAGE
-  // The select is registered per lane to keep its fanout local to the lane's accumulators.
   power_term_t [LANES-1:0] power_term_q;
   mean_term_t  [LANES-1:0] mean_term_q;
-  select_t     [LANES-1:0] select_q;
+  select_t     [LANES-1:0] power_select_q;
+  select_t     [LANES-1:0] mean_select_q;
   logic        [LANES-1:0] add_q;
   logic                    restart_q;
   mode_e                   mode_q;
@@ -80,16 +80,38 @@ module tic_og_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      select_q  <= '0;
       add_q     <= '0;
       restart_q <= 1'b0;
       mode_q    <= MODE_SINGLE;
     end else begin
-      select_q  <= {LANES{beta_select}};
       add_q     <= update;
       restart_q <= terms_i.update && terms_i.restart;
       mode_q    <= terms_i.mode;
     end
+  end
+
+  // Each accumulator has its own register copy of the select, which synthesis would otherwise merge
+  // into one register steering every lane.
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_select
+    tic_copy_reg #(
+        .T    (select_t),
+        .RESET('0)
+    ) u_power_select (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (beta_select),
+        .q_o   (power_select_q[lane])
+    );
+
+    tic_copy_reg #(
+        .T    (select_t),
+        .RESET('0)
+    ) u_mean_select (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (beta_select),
+        .q_o   (mean_select_q[lane])
+    );
   end
 
   // LIVE AND COMMITTED STATE
@@ -114,7 +136,7 @@ module tic_og_est
     ) u_power (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .select_i   (select_q[lane]),
+        .select_i   (power_select_q[lane]),
         .term_i     (ACC_W'(power_term_q[lane])),
         .add_i      (add_q[lane]),
         .clear_i    (restart_q),
@@ -129,7 +151,7 @@ module tic_og_est
     ) u_mean (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .select_i   (select_q[lane]),
+        .select_i   (mean_select_q[lane]),
         .term_i     (acc_t'(acc_signed_t'(mean_term_q[lane]))),
         .add_i      (add_q[lane]),
         .clear_i    (restart_q),
