@@ -45,15 +45,17 @@ large runs into misses, so it was not adopted either. Tones within about
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build with the
-  calibration plane has 540,220 cells and a worst slack of -556.9 ps on the running mode register of
-  tic_ctx through the working-set multiplexer to ``prdata_o``, where synthesis buffers the mode net 36
-  deep. The same net costs -50 to -113 ps into tic_calseq and tic_trim, and BETA_K of the window costs
-  -115 ps into the offset and gain estimators. A register copy of the mode per consumer is the intended
-  fix and has not been made. The whole large build did not finish synthesis in 75 minutes; of its units
-  tic_qual, tic_csr, tic_out, tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and
-  tic_sqrt meet 2.35 ns, tic_trim misses by 5.9 ps before its last change (not timed after it), and
-  tic_msd, tic_offgain and tic_calseq were not timed at the large size.
+- Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build has 581,406 cells
+  and a worst slack of -52.5 ps (total -912.4 ps). The worst paths start at the shift select of the MSD
+  accumulators in tic_msd_est, which synthesis buffered 17 deep. Each accumulator now has its own copy
+  of the select, which the top has not been re-synthesized with. Next come the accumulator updates of
+  tic_og_est (BETA_K of the window, about -50 ps), the error unit of tic_track (-29 ps) and the mode
+  select of tic_trim's code and step registers (-0.8 ps). The running-mode net that failed by
+  -556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The whole large
+  build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out, tic_ingest,
+  tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim missed by
+  5.9 ps before its last change, and tic_msd, tic_offgain and tic_calseq were not timed at the large
+  size.
 
 Failing tests
 =============
@@ -68,9 +70,12 @@ Failing tests
 Checks not yet in CI
 ====================
 
-- Coverage and the formal proofs of the commit ring and trim landing are not run. The commit-ring and
-  trim properties exist as concurrent assertions in tic_ctx_ring, tic_ctx and tic_trim and run in every
-  simulation. ``make pnr`` is not set up.
+- The trim-landing proof (``make formal FORMAL_PROOFS=tic_land``, bounded, depth 24) passed steps 0 to
+  18 and was stopped after 15 minutes, so no landing at the larger settling latencies is proved. Its
+  properties run in ``make formal``'s random simulation of the proof tops.
+  The ring and landing proofs tie the coefficient values to zero and check the commit and landing
+  schedule only, and read tic_trim without its own assertions, which read_slang refuses.
+- ``make pnr`` is not set up.
 
 Weaknesses found by reasoning
 =============================

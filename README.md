@@ -76,8 +76,8 @@ The blind-calibration targets are not met yet: see Measured results and `doc/kno
 
 ## Build and test
 
-The test command is `make ci`. It runs `lint`, `test`, `unit` and `mutants`, with `elab` beside them,
-prints each result with its time, and fails if any of them fails. `.ci/run` installs what a clean machine
+The test command is `make ci`. It runs `lint`, `test`, `unit`, `coverage`, `formal` and `mutants`, with
+`elab` beside them, prints each result with its time, and fails if any of them fails. `.ci/run` installs what a clean machine
 lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs `make ci`.
 
 | Target | What it does |
@@ -86,6 +86,8 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `elab` | Yosys (read_slang) reads each build and fails on an undriven net, a latch, a combinational loop or conflicting drivers. |
 | `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Logs are in `build/test/`. |
 | `unit` | The unit testbenches of `dv/tb/unit` (MSD bank, qualification, offset and gain loops, divider, square root, solver, tracker, trim, registers, capture) on the small build and one seed. `UNIT_SIZES="small large"` and `UNIT_SEEDS` widen the run. |
+| `coverage` | Builds both testbenches with line and branch coverage, runs a fixed subset of `dv/tests.list` (in `scripts/coverage.py`), merges the data and fails below 90% of the RTL's lines or branches or on a testbench cover point never hit. Arms that cannot be reached are marked `coverage_off` in the source with their reason. |
+| `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction) and on `tic_ctx` with `tic_trim` (bounded, depth 24), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The trim-landing proof runs only with `FORMAL_PROOFS=tic_land`. |
 | `theory` | The full NumPy model run (about 4 minutes on 8 cores). |
 | `mutants` | Applies each row of `dv/mutants.tsv`, a table of deliberate one-line bugs, to a copy of the repository and runs its test. It fails on a survivor that is not waived in `dv/mutants_waived.tsv`. |
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
@@ -111,7 +113,8 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00028 to 0.00032 Ts at TRACK_FLOOR 6, -71.0 to -80 dBc; every count and coefficient held | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build with the calibration plane: 540,220 cells, -556.9 ps on the running-mode net to `prdata_o`; large build not finished, ten of its units met | `make synth` (known issue) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 581,406 cells, worst -52.5 ps (a shift select of the MSD accumulators, since given a copy per accumulator and not re-run at the top), total -912.4 ps; large build not finished, ten of its units met | `make synth` (known issue) |
+| RTL line and branch coverage | 90% | 99.6% of lines, 99.0% of branches, every testbench cover point hit | `make coverage` |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. The whole large build has not finished synthesis, and no layout has been run.
