@@ -141,7 +141,7 @@ FORMAL_DIR := dv/formal
 FORMAL_PROOFS ?= tic_ring_core tic_ring
 FORMAL_SIM_SRCS := $(addprefix rtl/,tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv \
 	tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv) \
-	$(addprefix $(FORMAL_DIR)/,tic_formal_env.sv tic_ring_rule_check.sv tic_ring_proof.sv \
+	$(addprefix $(FORMAL_DIR)/,tic_formal_env.sv tic_formal_reset.sv tic_ring_rule_check.sv tic_ring_proof.sv \
 	tic_land_check.sv tic_land_proof.sv tic_formal_sim.sv)
 FORMAL_SIM_SEEDS ?= 1 2 3
 

@@ -24,22 +24,10 @@ module tic_land_proof
   logic                     trim_update;
   logic                     event_busy;
 
-  // RESET
-  // The proof starts with the synchronized reset low for RESET_CYCLES edges, as the reset wrapper
-  // gives it, so that the unreset history flops of the unit assertions are flushed. Reset is not
-  // asserted again.
-  localparam int unsigned RESET_CYCLES = 3;
-
-  logic [1:0] start_count_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    if (start_count_q != 2'(RESET_CYCLES)) begin
-      start_count_q <= start_count_q + 1'b1;
-    end
-  end
-
-  m_reset_first :
-  assume property (@(posedge clk_i) rst_ni == (start_count_q == 2'(RESET_CYCLES)));
+  tic_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Automatic events share the strobe and landing of software moves, so only moves are driven.
   tic_formal_env #(

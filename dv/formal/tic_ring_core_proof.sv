@@ -16,19 +16,10 @@ module tic_ring_core_proof
   logic        sync_gap_ok_next;
   bank_t       tag;
 
-  // RESET
-  localparam int unsigned RESET_CYCLES = 3;
-
-  logic [1:0] start_count_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    if (start_count_q != 2'(RESET_CYCLES)) begin
-      start_count_q <= start_count_q + 1'b1;
-    end
-  end
-
-  m_reset_first :
-  assume property (@(posedge clk_i) rst_ni == (start_count_q == 2'(RESET_CYCLES)));
+  tic_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   tic_ctx_ring u_ring (
       .clk_i             (clk_i),
