@@ -39,6 +39,9 @@ large runs into misses, so it was not adopted either. Tones within about
   after a tone near fs/2, silence and clipping bursts miss -70 dBc (-58.6 to -69.3 dBc), in the large
   build they miss after every corner (-36.7 to -58.4 dBc), mostly as offset and gain spurs
   (``cal_corners_single``, ``cal_corners_dual``).
+- In the large build's drift run the lag, freeze and release checks pass, but the spurs after the ramp
+  and after the freeze miss -70 dBc (-63.8 and -63.9 dBc), offset spurs of the window-periodic tone of
+  the first bullet (``track_drift_single`` large 1).
 - A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp left,
   ``track_drift_single`` 5); the floor of 6 used by the other drift runs follows it.
 - Corrector accuracy with skews spread over the whole digital range of plus or minus 0.03 Ts misses
