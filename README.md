@@ -115,6 +115,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 581,406 cells, worst -52.5 ps (a shift select of the MSD accumulators, since given a copy per accumulator and not re-run at the top), total -912.4 ps; large build not finished, ten of its units met | `make synth` (known issue) |
 | RTL line and branch coverage | 90% | 99.6% of lines, 99.0% of branches, every testbench cover point hit | `make coverage` |
+| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); the landing proof passed to depth 18 of 24 and was stopped, so its properties rest on random simulation of the proof tops (about 3,400 landings per seed) | `make formal` (known issue for the landing) |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. The whole large build has not finished synthesis, and no layout has been run.
