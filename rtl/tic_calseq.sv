@@ -659,8 +659,8 @@ module tic_calseq
   `TIC_CALSEQ_ASSERT(a_write_known, !$isunknown({loop_write_o.valid, loop_commit_o}))
   `TIC_CALSEQ_ASSERT(a_event_known, !$isunknown({auto_event_o.acquire, auto_event_o.track}))
 
-  // No repeat clear or block select after a restart since the read point. A restart sets the block
-  // select itself.
+  // No repeat clear and no change of the acquire level after a restart since the read point. A
+  // restart sets the level itself.
   `TIC_CALSEQ_ASSERT(a_repeat_context,
                      event_cycle && !context_kept |-> (clear_d & ~land_clear) == '0)
   `TIC_CALSEQ_ASSERT(
