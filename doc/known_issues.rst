@@ -17,13 +17,13 @@ Targets missed
   ripple stays in the offsets and gains as a fixed spatial error that no loop gain removes. Running the
   offset and gain loops on the window sums S1 and S2 removes that error (large single seed 5 reached
   -82.1 dBc in a trial) but lets the ripple of other tones through at a fixed loop gain (small build 36
-  of 40), so it needs a gain schedule like the tracker's and was not adopted. Feeding the loops with the window
-average of A and P instead removed the fixed error in a second trial (the seven large misses reached
--65.8 to -83.0 dBc, every small run -75.8 dBc or better), but its half-window delay made the loops at
-the higher gains of ``og_loops`` and ``og_drift`` miss their accuracy checks and turned four passing
-large runs into misses, so it was not adopted either. Tones within about
-  fs/(KW) of an odd multiple of fs/(2K) fail the variance-spread check in every window and are never
-  calibrated (large dual seeds 10 and 20 at K = 16).
+  of 40), so it needs a gain schedule like the tracker's and was not adopted. Feeding the loops with the
+  window average of A and P instead removed the fixed error in a second trial (the seven large misses
+  reached -65.8 to -83.0 dBc, every small run -75.8 dBc or better), but its half-window delay made the
+  loops at the higher gains of ``og_loops`` and ``og_drift`` miss their accuracy checks and turned four
+  passing large runs into misses, so it was not adopted either. Tones within about fs/(KW) of an odd
+  multiple of fs/(2K) fail the variance-spread check in every window and are never calibrated (large
+  dual seeds 10 and 20 at K = 16).
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left 0.0020 and
   0.0124 Ts (K = 4, two groups), 0.0060 Ts (K = 8), 0.0038 and 0.0063 Ts (K = 16), 0.0198 Ts (K = 32);
   the block's own estimates 0.0039 to 0.0202 Ts (``cal_rmse_single``, ``cal_rmse_dual``). On this input
@@ -49,16 +49,16 @@ large runs into misses, so it was not adopted either. Tones within about
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
 - Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build has 581,406 cells
-  and a worst slack of -52.5 ps (total -912.4 ps). The worst paths start at the shift select of the MSD
-  accumulators in tic_msd_est, which synthesis buffered 17 deep. Each accumulator now has its own copy
-  of the select, which the top has not been re-synthesized with. Next come the accumulator updates of
-  tic_og_est (BETA_K of the window, about -50 ps), the error unit of tic_track (-29 ps) and the mode
-  select of tic_trim's code and step registers (-0.8 ps). The running-mode net that failed by
-  -556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The whole large
-  build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out, tic_ingest,
-  tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim missed by
-  5.9 ps before its last change, and tic_msd, tic_offgain and tic_calseq were not timed at the large
-  size.
+  and a worst slack of -52.5 ps (total -912.4 ps). The failing paths start at the shift selects of the
+  accumulators in tic_msd_est (-52.5 ps) and tic_og_est (-41.2 ps), one register per group after
+  synthesis merged the per-lane copies, buffered 17 deep. Each accumulator now has its own kept copy of
+  its select, and the top has not been re-synthesized since. The error unit of tic_track misses by 29 ps
+  and the mode select of tic_trim's code and step registers by 0.8 ps. The running-mode net that failed
+  by 556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The whole
+  large build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out,
+  tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim
+  missed by 5.9 ps before its last change, and tic_msd, tic_offgain and tic_calseq were not timed at the
+  large size.
 
 Failing tests
 =============
