@@ -52,10 +52,11 @@ Targets missed
   and a worst slack of -52.5 ps (total -912.4 ps). The failing paths start at the shift selects of the
   accumulators in tic_msd_est (-52.5 ps) and tic_og_est (-41.2 ps), one register per group after
   synthesis merged the per-lane copies, buffered 17 deep. Each accumulator now has its own kept copy of
-  its select, and the top has not been re-synthesized since. The error unit of tic_track misses by 29 ps
-  and the mode select of tic_trim's code and step registers by 0.8 ps. The running-mode net that failed
-  by 556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The whole
-  large build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out,
+  its select. tic_msd alone then meets with 246.5 ps to spare at the small size (``make synth-small
+  TOP=tic_msd``), and the top has not been re-synthesized since. The error unit of tic_track misses by
+  29 ps and the mode select of tic_trim's code and step registers by 0.8 ps. The running-mode net that
+  failed by 556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The
+  whole large build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out,
   tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim
   missed by 5.9 ps before its last change, and tic_msd, tic_offgain and tic_calseq were not timed at the
   large size.
