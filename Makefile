@@ -39,15 +39,17 @@ FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.sv
 
 CI_TARGETS := lint elab test unit coverage formal mutants
 
-.PHONY: ci lint elab test unit theory theory-quick fir format format-check mutants formal synth clean \
+.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth clean \
 	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
 # Elaboration of the large build takes several minutes on one core, so it runs beside the others.
-# Every target runs even after a failure, so one run reports all of them.
+# Every target runs even after a failure, so one run reports all of them. The compiled objects of a
+# target are deleted when it ends, because the simulators of all targets together fill several GB.
 ci:
 	@mkdir -p $(BUILD); failed=""; \
 	start=$$(date +%s); \
+	df -h $(BUILD) | tail -n 1 | awk '{ print "disk free at start: " $$4 }'; \
 	( $(MAKE) --no-print-directory elab > $(BUILD)/elab.out 2>&1; echo $$? > $(BUILD)/elab.rc ) & \
 	elab_pid=$$!; \
 	for target in $(filter-out elab,$(CI_TARGETS)); do \
@@ -55,6 +57,7 @@ ci:
 	  echo "=== make $$target"; \
 	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; failed="$$failed $$target"; fi; \
 	  echo "=== make $$target $$result in $$(( $$(date +%s) - target_start )) s"; \
+	  $(MAKE) --no-print-directory tidy-objects; \
 	done; \
 	wait $$elab_pid; \
 	echo "=== make elab"; cat $(BUILD)/elab.out; \
@@ -62,6 +65,12 @@ ci:
 	echo "=== make elab $$result, all targets in $$(( $$(date +%s) - start )) s"; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
 	echo "ci passed"
+
+tidy-objects:
+	@find $(BUILD) -path $(BUILD)/venv -prune -o -type f \
+	  \( -name '*.o' -o -name '*.a' -o -name '*.d' -o -name '*.cpp' -o -name '*.h' \) -print0 \
+	  | xargs -0 -r rm -f
+	@df -h $(BUILD) | tail -n 1 | awk '{ print "disk free: " $$4 }'
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
