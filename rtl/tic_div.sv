@@ -70,21 +70,17 @@ module tic_div
     assign trial2  = trial_t'(shifted) - trial_t'({stage_q[i].den, 1'b0});
     assign trial3  = trial_t'(shifted) - trial_t'(stage_q[i].den3);
 
-    always_comb begin
-      if (!trial3[TRIAL_W-1]) begin
-        digit     = 2'd3;
-        remainder = den_t'(trial3);
-      end else if (!trial2[TRIAL_W-1]) begin
-        digit     = 2'd2;
-        remainder = den_t'(trial2);
-      end else if (!trial1[TRIAL_W-1]) begin
-        digit     = 2'd1;
-        remainder = den_t'(trial1);
-      end else begin
-        digit     = 2'd0;
-        remainder = den_t'(shifted);
-      end
-    end
+    tic_radix4_select #(
+        .TRIAL_W(TRIAL_W),
+        .REM_W  (DIV_DEN_W)
+    ) u_select (
+        .shifted_i  (den_t'(shifted)),
+        .trial1_i   (trial1),
+        .trial2_i   (trial2),
+        .trial3_i   (trial3),
+        .digit_o    (digit),
+        .remainder_o(remainder)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

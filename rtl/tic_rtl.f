@@ -27,6 +27,7 @@ rtl/tic_msd_sums.sv
 rtl/tic_msd_est.sv
 rtl/tic_msd.sv
 rtl/tic_qual.sv
+rtl/tic_radix4_select.sv
 rtl/tic_div.sv
 rtl/tic_sqrt.sv
 rtl/tic_solve.sv

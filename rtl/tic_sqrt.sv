@@ -65,21 +65,17 @@ module tic_sqrt #(
     assign trial2  = shifted - (root8 <<< 1) - trial_t'(4);
     assign trial3  = shifted - (root8 <<< 1) - root8 - trial_t'(9);
 
-    always_comb begin
-      if (!trial3[TRIAL_W-1]) begin
-        digit     = 2'd3;
-        remainder = REM_W'(trial3);
-      end else if (!trial2[TRIAL_W-1]) begin
-        digit     = 2'd2;
-        remainder = REM_W'(trial2);
-      end else if (!trial1[TRIAL_W-1]) begin
-        digit     = 2'd1;
-        remainder = REM_W'(trial1);
-      end else begin
-        digit     = 2'd0;
-        remainder = REM_W'(shifted);
-      end
-    end
+    tic_radix4_select #(
+        .TRIAL_W(TRIAL_W),
+        .REM_W  (REM_W)
+    ) u_select (
+        .shifted_i  (REM_W'(shifted)),
+        .trial1_i   (trial1),
+        .trial2_i   (trial2),
+        .trial3_i   (trial3),
+        .digit_o    (digit),
+        .remainder_o(remainder)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
