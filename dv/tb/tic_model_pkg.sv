@@ -1241,16 +1241,9 @@ package tic_model_pkg;
       event_passes = 0;
       event_ref = 0;
       event_groups = 0;
+      restart_clear();
       for (int l = 0; l < M; l++) begin
-        for (int lag = 0; lag < 3; lag++) begin
-          live_c[l][lag] = 0;
-          com_c[l][lag]  = 0;
-          snap_c[l][lag] = 0;
-        end
-        live_p[l] = 0;
-        live_a[l] = 0;
-        com_p[l] = 0;
-        com_a[l] = 0;
+        for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = 0;
         snap_p[l] = 0;
         snap_a[l] = 0;
         snap_v[l] = 0;
@@ -1258,13 +1251,8 @@ package tic_model_pkg;
         acq_estimate[l] = 0;
       end
       for (int g = 0; g < 2; g++) begin
-        live_count[g] = 0;
-        com_count[g] = 0;
-        com_valid[g] = 0;
         qual_reasons[g] = 0;
         qual_pass[g] = 0;
-        qual_count[g] = 0;
-        prev_pass[g] = 0;
       end
       for (int m = 0; m < 2; m++) begin
         for (int g = 0; g < 2; g++) seq_clear(m, g);

@@ -135,6 +135,12 @@ package tic_tests_pkg;
   endclass
 
   // TEST BASE
+  typedef enum {
+    WAIT_APPLY,
+    WAIT_SWITCH,
+    WAIT_EVENT
+  } model_wait_e;
+
   class tic_test;
     string name;
     longint unsigned seed;
@@ -273,27 +279,28 @@ package tic_tests_pkg;
 
     // A transfer started on the clocking event of edge e - 4 completes at edge e, because the setup
     // phase is driven after edge e - 3 and the one wait state follows.
-    task rd_at(int addr, longint e, output bit [31:0] data);
-      real idle = env.apb.idle_chance;
-      check(edge_now() < e - 4, $sformatf("read of 0x%04h at edge %0d scheduled in time", addr, e));
+    task transfer_on_edge(bit write, int addr, bit [31:0] wdata, longint e,
+                          output bit [31:0] rdata);
+      real   idle = env.apb.idle_chance;
+      string kind = write ? "write" : "read";
+      check(edge_now() < e - 4, $sformatf(
+            "%s of 0x%04h at edge %0d scheduled in time", kind, addr, e));
       env.apb.idle_chance = 0.0;
       wait_edge(e - 4);
-      rd(addr, data);
+      if (write) wr(addr, wdata);
+      else rd(addr, rdata);
       env.apb.idle_chance = idle;
       check(env.apb.last_edge == e, $sformatf(
-            "read of 0x%04h completes at edge %0d (%0d)", addr, e, env.apb.last_edge));
+            "%s of 0x%04h completes at edge %0d (%0d)", kind, addr, e, env.apb.last_edge));
+    endtask
+
+    task rd_at(int addr, longint e, output bit [31:0] data);
+      transfer_on_edge(0, addr, 32'h0, e, data);
     endtask
 
     task wr_at(int addr, bit [31:0] data, longint e);
-      real idle = env.apb.idle_chance;
-      check(edge_now() < e - 4, $sformatf("write of 0x%04h at edge %0d scheduled in time", addr, e
-            ));
-      env.apb.idle_chance = 0.0;
-      wait_edge(e - 4);
-      wr(addr, data);
-      env.apb.idle_chance = idle;
-      check(env.apb.last_edge == e, $sformatf(
-            "write of 0x%04h completes at edge %0d (%0d)", addr, e, env.apb.last_edge));
+      bit [31:0] unused;
+      transfer_on_edge(1, addr, data, e, unused);
     endtask
 
     task rd_expect(int addr, bit [31:0] want, bit [31:0] mask = '1);
@@ -334,31 +341,55 @@ package tic_tests_pkg;
       wait_apply_taken(200);
     endtask
 
-    task wait_apply_taken(int limit);
+    function bit model_busy(model_wait_e what);
+      case (what)
+        WAIT_APPLY: return sb.model.apply_pending;
+        WAIT_SWITCH: return sb.model.switch_pending;
+        default: return sb.model.event_busy;
+      endcase
+    endfunction
+
+    // Step the model edge by edge until it no longer reports the request, at most limit edges
+    task wait_model_idle(model_wait_e what, int limit, string text);
       model_sync();
-      for (int i = 0; i < limit && sb.model.apply_pending; i++) begin
+      for (int i = 0; i < limit && model_busy(what); i++) begin
         @(vif.drv_cb);
         model_sync();
       end
-      check(!sb.model.apply_pending, "apply taken in time");
+      check(!model_busy(what), text);
+    endtask
+
+    task wait_apply_taken(int limit);
+      wait_model_idle(WAIT_APPLY, limit, "apply taken in time");
     endtask
 
     task wait_switch_taken(int limit);
-      model_sync();
-      for (int i = 0; i < limit && sb.model.switch_pending; i++) begin
-        @(vif.drv_cb);
-        model_sync();
-      end
-      check(!sb.model.switch_pending, "mode switch taken in time");
+      wait_model_idle(WAIT_SWITCH, limit, "mode switch taken in time");
     endtask
 
     task wait_event_done(int limit);
+      wait_model_idle(WAIT_EVENT, limit, "trim event done in time");
+    endtask
+
+    // Stage new codes on count channels drawn from 1 to last_lane, skipping channel 0 of the
+    // second group, and return the channels in the order drawn
+    task stage_trim_codes(int count, int last_lane, int code_min, int code_max,
+                          output int lanes[$]);
+      lanes.delete();
       model_sync();
-      for (int i = 0; i < limit && sb.model.event_busy; i++) begin
-        @(vif.drv_cb);
-        model_sync();
+      for (int i = 0; i < count; i++) begin
+        int l = rng.range(1, last_lane);
+        int code = rng.range(code_min, code_max);
+        if (l == LANES / 2) l++;
+        if (code == sb.model.code[sb.model.mode][l]) code++;
+        wr(BASE_TRIM_STAGE + 4 * l, 32'(code));
+        lanes.push_back(l);
       end
-      check(!sb.model.event_busy, "trim event done in time");
+    endtask
+
+    // Two channels of the first group, away from the reference channel
+    task stage_move(output int lanes[$]);
+      stage_trim_codes(2, LANES / 2 - 1, 40, 90, lanes);
     endtask
 
     // Next slot of the periodic frame sync at or after slot n
@@ -1095,14 +1126,8 @@ package tic_tests_pkg;
 
     // Stage new codes on a few channels, never channel 0 of a group and never a rail code
     task stage_codes(int count);
-      model_sync();
-      for (int i = 0; i < count; i++) begin
-        int l = rng.range(1, LANES - 1);
-        int code = rng.range(34, 94);
-        if (l == LANES / 2) l++;
-        if (code == sb.model.code[sb.model.mode][l]) code++;
-        wr(BASE_TRIM_STAGE + 4 * l, 32'(code));
-      end
+      int lanes[$];
+      stage_trim_codes(count, LANES - 1, 34, 94, lanes);
     endtask
 
     // Post-landing skew as the specification computes it, from the model's working set
@@ -1891,13 +1916,8 @@ package tic_tests_pkg;
       longint land;
       int count;
       if (with_event) begin
-        model_sync();
-        for (int i = 0; i < 2; i++) begin
-          int l = rng.range(1, LANES / 2 - 1);
-          int code = rng.range(40, 90);
-          if (code == sb.model.code[sb.model.mode][l]) code++;
-          wr(BASE_TRIM_STAGE + 4 * l, 32'(code));
-        end
+        int moved[$];
+        stage_move(moved);
         wr(ADDR_TRIM_MOVE, 1);
         wait_slots(rng.range(0, 6));
         model_sync();
@@ -1948,14 +1968,7 @@ package tic_tests_pkg;
       int count;
       int moved[$];
       set_settle(5);
-      model_sync();
-      for (int i = 0; i < 2; i++) begin
-        int l = rng.range(1, LANES / 2 - 1);
-        int code = rng.range(40, 90);
-        if (code == sb.model.code[sb.model.mode][l]) code++;
-        wr(BASE_TRIM_STAGE + 4 * l, 32'(code));
-        moved.push_back(l);
-      end
+      stage_move(moved);
       wait_slots(30);
       wr(ADDR_ERR, 32'hF);
       flags.clear();
@@ -2375,17 +2388,6 @@ package tic_tests_pkg;
       wr(ADDR_IRQ_STATUS, 32'hFF);
     endtask
 
-    // Stage new codes on two channels, away from the reference channel
-    task stage_move();
-      model_sync();
-      for (int i = 0; i < 2; i++) begin
-        int l = rng.range(1, LANES / 2 - 1);
-        int code = rng.range(40, 90);
-        if (code == sb.model.code[sb.model.mode][l]) code++;
-        wr(BASE_TRIM_STAGE + 4 * l, 32'(code));
-      end
-    endtask
-
     // STATUS read at edge e against the spec timeline: busy while a move is busy before the cancel
     // slot, or from the calibration reset's slot until its landing
     task check_status(bit [31:0] data, longint e, longint move_end, longint take, longint land,
@@ -2421,8 +2423,9 @@ package tic_tests_pkg;
       int strobes;
       bit moved;
       longint probe;
+      int staged[$];
       set_settle(settle);
-      stage_move();
+      stage_move(staged);
       wr(ADDR_ERR, 32'hF);
       settle_ring();
       flags.clear();
@@ -2489,8 +2492,9 @@ package tic_tests_pkg;
       longint take;
       longint land;
       bit [31:0] data;
+      int staged[$];
       set_settle(settle);
-      if (with_move) stage_move();
+      if (with_move) stage_move(staged);
       settle_ring();
       flags.clear();
       // A move is refused while an apply is pending, so the sync apply is written after it

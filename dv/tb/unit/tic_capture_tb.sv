@@ -2,6 +2,7 @@ module tic_capture_tb;
   import tic_pkg::*;
 
   localparam realtime HALF_PERIOD = 1.176ns;
+  localparam realtime WATCHDOG = 5ms;
   localparam int unsigned M = LANES;
   localparam int unsigned FRAMES = 256;
   localparam int unsigned TUSER_WORDS = (M + 2 + 31) / 32;
@@ -31,14 +32,9 @@ module tic_capture_tb;
   longint unsigned               run_seed;
   bit                            sync_at      [longint];
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "tic_unit_check.svh"
 
-  always @(posedge clk) edge_count <= edge_count + 1;
-
-  tic_out u_dut (
+tic_out u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
       .frame_i         (frame),
@@ -52,14 +48,6 @@ module tic_capture_tb;
       .capture_read_i  (read),
       .capture_rdata_o (rdata)
   );
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      if (errors < 40) $display("ERROR at edge %0d: %s", edge_count, what);
-      errors++;
-    end
-  endtask
 
   // SLOT CONTENT
   function automatic logic [63:0] mix(longint slot, int lane, int field);
@@ -345,16 +333,7 @@ module tic_capture_tb;
     end
     run_capture(1'b0, 1'b0, 1'b0);
 
-    $display("%0d checks", checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
-  end
-
-  initial begin
-    #(5ms);
-    $display("ERROR: watchdog");
-    $fatal(1, "watchdog");
+    finish_test();
   end
 
 endmodule

@@ -2,6 +2,7 @@ module tic_capture_top_tb;
   import tic_pkg::*;
 
   localparam realtime HALF_PERIOD = 1.176ns;
+  localparam realtime WATCHDOG = 5ms;
   localparam int unsigned M = LANES;
   localparam int unsigned FRAMES = 256;
   localparam int unsigned TUSER_WORDS = (M + 2 + 31) / 32;
@@ -33,15 +34,6 @@ module tic_capture_top_tb;
   adc_t            [  LANES-1:0] in_sample;
   logic            [  LANES-1:0] in_ovr;
   logic                          frame_sync;
-  logic                          psel;
-  logic                          penable;
-  logic                          pwrite;
-  logic            [       15:0] paddr;
-  logic            [       31:0] pwdata;
-  logic            [        3:0] pstrb;
-  logic                          pready;
-  logic            [       31:0] prdata;
-  logic                          pslverr;
   logic                          tvalid;
   logic            [TDATA_W-1:0] tdata;
   logic            [TUSER_W-1:0] tuser;
@@ -57,14 +49,10 @@ module tic_capture_top_tb;
   longint unsigned               irq_rise_edge;
   bit                            irq_seen;
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "tic_unit_apb.svh"
+  `include "tic_unit_check.svh"
 
-  always @(posedge clk) edge_count <= edge_count + 1;
-
-  tic_top u_dut (
+tic_top u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_ni),
       .in_valid_i     (in_valid),
@@ -88,16 +76,6 @@ module tic_capture_top_tb;
       .trim_update_o  (trim_update),
       .irq_o          (irq)
   );
-
-  `include "tic_unit_apb.svh"
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      if (errors < 40) $display("ERROR at edge %0d: %s", edge_count, what);
-      errors++;
-    end
-  endtask
 
   // CONVERTER AND STREAM
   // The values driven after edge e - 1 are slot e, and the beat on the port after edge e - 1 is the
@@ -240,16 +218,7 @@ module tic_capture_top_tb;
     run_capture(1'b1, 1'b0);
     run_capture(1'b1, 1'b1);
 
-    $display("%0d checks", checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
-  end
-
-  initial begin
-    #(5ms);
-    $display("ERROR: watchdog");
-    $fatal(1, "watchdog");
+    finish_test();
   end
 
 endmodule

@@ -2,6 +2,7 @@ module tic_csr_tb;
   import tic_pkg::*;
 
   localparam realtime HALF_PERIOD = 1.176ns;
+  localparam realtime WATCHDOG = 2ms;
   localparam int unsigned M = LANES;
 
   // ADDRESSES
@@ -63,15 +64,6 @@ module tic_csr_tb;
 
   logic                   clk;
   logic                   rst_ni;
-  logic                   psel;
-  logic                   penable;
-  logic                   pwrite;
-  logic            [15:0] paddr;
-  logic            [31:0] pwdata;
-  logic            [ 3:0] pstrb;
-  logic                   pready;
-  logic            [31:0] prdata;
-  logic                   pslverr;
   ingest_cfg_t            ingest_cfg;
   ingest_status_t         ingest_status;
   ctx_cmd_t               ctx_cmd;
@@ -92,18 +84,15 @@ module tic_csr_tb;
 
   longint unsigned        edge_count;
   int unsigned            errors;
+  int unsigned            checks;
 
   // Expected read value of every read-write calibration register
   logic            [31:0] expected_reg   [logic [15:0]];
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "tic_unit_apb.svh"
+  `include "tic_unit_check.svh"
 
-  always @(posedge clk) edge_count <= edge_count + 1;
-
-  tic_csr u_dut (
+tic_csr u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_ni),
       .psel_i          (psel),
@@ -134,15 +123,6 @@ module tic_csr_tb;
       .capture_rdata_i (capture_rdata),
       .irq_o           (irq)
   );
-
-  `include "tic_unit_apb.svh"
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      $display("ERROR at edge %0d: %s", edge_count, what);
-      errors++;
-    end
-  endtask
 
   // HARDWARE EVENTS
   // Pulses requested here are driven for exactly one cycle, either in the next cycle or in the
@@ -901,6 +881,7 @@ module tic_csr_tb;
     snap_drive = 1'b0;
     edge_count = 0;
     errors = 0;
+    checks = 0;
 
     reset_dut();
     reset_values();
@@ -918,15 +899,7 @@ module tic_csr_tb;
     reset_dut();
     reset_values();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
-  end
-
-  initial begin
-    #(2ms);
-    $display("ERROR: watchdog");
-    $fatal(1, "watchdog");
+    finish_test();
   end
 
 endmodule

@@ -26,18 +26,11 @@ module tic_div_tb;
   int unsigned checked;
   int unsigned errors;
 
-  function automatic void fail(string message);
-    if (errors < 20) $display("ERROR: %s", message);
-    errors++;
-  endfunction
   int unsigned saturations;
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "tic_unit_pipe.svh"
 
-  tic_div #(
+tic_div #(
       .USER_W(USER_W)
   ) u_dut (
       .clk_i (clk),
@@ -64,12 +57,6 @@ module tic_div_tb;
   endfunction
 
   // STIMULUS
-  function automatic longint unsigned random_bits(int unsigned width);
-    int unsigned bits = $urandom_range(width, 0);
-    longint unsigned value = {$urandom(), $urandom()};
-    return bits == 0 ? 0 : value >> (64 - bits);
-  endfunction
-
   task automatic issue(longint unsigned num, longint unsigned den);
     expect_t entry = model(num, den);
     req.valid = 1'b1;
@@ -156,17 +143,9 @@ module tic_div_tb;
     end
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     req     = '0;
     user_in = '0;
-    rst_ni  = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.1ns;
-    rst_ni = 1'b1;
-    @(posedge clk);
-    #0.1ns;
+    seed_and_reset();
 
     corners();
     for (int unsigned i = 0; i < RANDOM_OPS; i++) begin
@@ -179,24 +158,12 @@ module tic_div_tb;
         num = random_bits(DIV_NUM_W);
       end
       issue(num, den);
-      if ($urandom_range(7) == 0) begin
-        repeat ($urandom_range(3)) @(posedge clk);
-        #0.1ns;
-      end
+      idle_gap();
     end
-    repeat (40) @(posedge clk);
-
-    if (expected.size() != 0) begin
-      fail($sformatf("%0d requests without a response", expected.size()));
-    end
-    if (checked < RANDOM_OPS) begin
-      fail($sformatf("only %0d responses checked", checked));
-    end
+    drain_and_check();
     $display("tic_div_tb: %0d operations checked, %0d saturated, %0d errors", checked, saturations,
              errors);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL");
-    $finish;
+    finish_test();
   end
 
 endmodule

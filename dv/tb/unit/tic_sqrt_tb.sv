@@ -26,17 +26,9 @@ module tic_sqrt_tb;
   int unsigned checked;
   int unsigned errors;
 
-  function automatic void fail(string message);
-    if (errors < 20) $display("ERROR: %s", message);
-    errors++;
-  endfunction
+  `include "tic_unit_pipe.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
-
-  tic_sqrt #(
+tic_sqrt #(
       .RADICAND_W(RADICAND_W),
       .TAG_W     (TAG_W)
   ) u_dut (
@@ -63,12 +55,6 @@ module tic_sqrt_tb;
   endfunction
 
   // STIMULUS
-  function automatic longint unsigned random_bits(int unsigned width);
-    int unsigned bits = $urandom_range(width, 0);
-    longint unsigned value = {$urandom(), $urandom()};
-    return bits == 0 ? 0 : value >> (64 - bits);
-  endfunction
-
   task automatic issue(longint unsigned v);
     expect_t entry;
     entry.radicand = v;
@@ -109,19 +95,11 @@ module tic_sqrt_tb;
     end
 
   initial begin
-    int unsigned seed;
     automatic longint unsigned v_max = (64'd1 << RADICAND_W) - 1;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     valid_in = 1'b0;
     radicand = '0;
     tag_in   = '0;
-    rst_ni   = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.1ns;
-    rst_ni = 1'b1;
-    @(posedge clk);
-    #0.1ns;
+    seed_and_reset();
 
     // Every value up to 2^12, and squares, their neighbours and the top of the range
     for (longint unsigned v = 0; v <= 4096; v++) issue(v);
@@ -138,23 +116,11 @@ module tic_sqrt_tb;
 
     for (int unsigned i = 0; i < RANDOM_OPS; i++) begin
       issue(random_bits(RADICAND_W));
-      if ($urandom_range(7) == 0) begin
-        repeat ($urandom_range(3)) @(posedge clk);
-        #0.1ns;
-      end
+      idle_gap();
     end
-    repeat (40) @(posedge clk);
-
-    if (expected.size() != 0) begin
-      fail($sformatf("%0d requests without a root", expected.size()));
-    end
-    if (checked < RANDOM_OPS) begin
-      fail($sformatf("only %0d roots checked", checked));
-    end
+    drain_and_check();
     $display("tic_sqrt_tb: %0d roots checked, %0d errors", checked, errors);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL");
-    $finish;
+    finish_test();
   end
 
 endmodule

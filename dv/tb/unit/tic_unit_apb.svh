@@ -1,5 +1,15 @@
 // APB MASTER
-// Included inside a testbench module that declares clk, the APB signals, edge_count and errors.
+// Included inside a testbench module that declares clk, edge_count and errors, ahead of the DUT.
+
+logic psel;
+logic penable;
+logic pwrite;
+logic [15:0] paddr;
+logic [31:0] pwdata;
+logic [3:0] pstrb;
+logic pready;
+logic [31:0] prdata;
+logic pslverr;
 
 // One transfer. Requests change on the falling edge, the response is sampled on the falling edge
 // before the completing rising edge, and done_edge is the number of that rising edge.
