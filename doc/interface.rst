@@ -767,7 +767,9 @@ E + CAL_EVENT.
    s(m)  = floor((K Q(m) 2^20 + floor(B / 2)) / B) - j(m) 2^20          2^-20 Ts, signed
 
 s(m) is the skew of channel m relative to the reference, positive when m samples late, and is shown in
-``ACQ_EST`` at edge E + CAL_EVENT. The split of a pass, for every channel m other than the reference, with
+``ACQ_EST`` at edge E + CAL_EVENT. The count of negative v(c) is added to the solver clamps of
+``EST_STATUS`` at the same edge. A pass with no result leaves ``ACQ_EST`` and the codes as they are,
+makes no event, sets no interrupt and is repeated. The split of a pass, for every channel m other than the reference, with
 d(m), the code and the step of the running mode at the read point:
 
 .. code-block:: text
@@ -851,7 +853,7 @@ made and nothing is dropped. Each moves by one code toward the
 sign of d(m), with the held pair d' = clamp(d - sign(d) x step). A channel whose code is at 127 (or 0)
 and would step up (or down) is not moved, and ``IRQ_STATUS.TRIM_RAIL`` is set.
 
-An automatic event is accepted at its request edge k when FREEZE is 0, ENABLE is set, no event is busy,
+An automatic event is accepted at its request edge k when FREEZE is 0, the window's ENABLE is set, no event is busy,
 no apply is pending, no calibration reset is pending and the generation is the present one. Otherwise it
 is dropped and ``ERR.AUTO_DROPPED`` is set. Like a software move, it is decided on the state after slot
 k - 1 and takes effect after slot k, so ``STATUS.TRIM_BUSY`` shows it first to a read that completes at

@@ -4393,6 +4393,7 @@ package tic_tests_pkg;
 
   `include "tic_tests_cal.svh"
   `include "tic_tests_track.svh"
+  `include "tic_tests_audit.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4495,6 +4496,7 @@ package tic_tests_pkg;
       default: begin
         test = cal_test_for(name, vif, longint'(seed));
         if (test == null) test = track_test_for(name, vif, longint'(seed));
+        if (test == null) test = audit_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
