@@ -491,7 +491,8 @@ strobed (strobe slot n), and the estimators' live and committed state is cleared
 landing commit of the cleared set is tagged on slot n + 1 + S. Slots n to n + 1 + S are unsettled and
 flagged, so no unflagged frame combines reset codes with old coefficients. From the slot it is taken
 until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``, no deferrable
-commit, software moves refused). The sample path keeps running throughout.
+commit, software moves refused). An apply still pending on slot n is dropped and ``ERR.APPLY_REFUSED``
+is set, so the landing commits the cleared set. The sample path keeps running throughout.
 
 Calibration plane
 =================

@@ -103,6 +103,7 @@ module tic_ctx
 
   // Requests
   logic                    apply_refused;
+  logic                    apply_cancel;
   logic                    apply_accept;
   logic                    switch_refused;
   logic                    switch_accept;
@@ -137,6 +138,10 @@ module tic_ctx
   assign apply_refused = cmd_i.apply_req && (apply_pending_q ||
                          (cmd_i.apply_skew && (!cmd_i.freeze || trim_link_i.event_busy)));
   assign apply_accept = cmd_i.apply_req && !apply_refused;
+
+  // A calibration reset drops an apply still pending on its slot, because its landing must commit
+  // the cleared set and a later apply would land on top of it.
+  assign apply_cancel = cal_take && apply_pending_q;
   assign switch_refused = cmd_i.switch_req &&
                           (switch_pending_q || !cmd_i.map_ok[cmd_i.switch_mode]);
   assign switch_accept = cmd_i.switch_req && !switch_refused;
@@ -148,7 +153,7 @@ module tic_ctx
     if (apply_accept) begin
       apply_pending_d = 1'b1;
       apply_sync_d    = cmd_i.apply_at_sync;
-    end else if (apply_take) begin
+    end else if (apply_take || apply_cancel) begin
       apply_pending_d = 1'b0;
     end
 
@@ -467,7 +472,7 @@ module tic_ctx
     status_o.apply_pending  = apply_pending_q;
     status_o.switch_pending = switch_pending_q;
     status_o.sync_held      = sync_held;
-    status_o.apply_refused  = apply_refused;
+    status_o.apply_refused  = apply_refused || apply_cancel;
     status_o.switch_refused = switch_refused;
     status_o.switch_done    = trim_link_i.switch_land;
     status_o.bank           = cur;

@@ -760,6 +760,11 @@ package tic_model_pkg;
       end
 
       // calibration reset and trim event strobes
+      if (cal_take && apply_pending) begin
+        if (verbose) $display("[MODEL] slot %0d: calibration reset drops the pending apply", n);
+        apply_pending = 0;
+        err_set_next[ERR_APPLY_REFUSED] = 1;
+      end
       if (cal_take) take_cal_reset(n);
 
       // epoch of the working set, generation and restart of the slot

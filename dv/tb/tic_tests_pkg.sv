@@ -2040,6 +2040,42 @@ package tic_tests_pkg;
       check(!data[2], "apply no longer pending");
     endtask
 
+    // A skew apply waiting for frame sync when a calibration reset is taken is dropped, so the sync
+    // before the reset's landing commits nothing and the cleared set lands
+    task cal_over_sync_apply();
+      longint take;
+      longint cal_land;
+      longint sync_slot;
+      bit [31:0] data;
+      set_settle(5);
+      stage_random(LANES, 1, 600, 6000);
+      wait_slots(30);
+      wr(ADDR_ERR, 32'hF);
+      wr(ADDR_APPLY, 32'h104);
+      rd(ADDR_STATUS, data);
+      check(data[2], $sformatf("STATUS %08h: skew apply pending at frame sync", data));
+      wr(ADDR_CTRL, 32'h3);
+      take = last_apb_slot() + 1;
+      cal_land = take + 1 + 5;
+      sync_in(3, sync_slot);
+      check(sync_slot > take && sync_slot < cal_land, $sformatf(
+            "frame sync on slot %0d, between the reset on %0d and its landing on %0d",
+            sync_slot,
+            take,
+            cal_land
+            ));
+      wait_slot(cal_land + 30);
+      model_sync();
+      foreach (sb.model.commits[i])
+        check(sb.model.commits[i].slot != sync_slot, $sformatf("no commit on slot %0d", sync_slot));
+      check(sb.model.land_slots[$] == cal_land, "the calibration reset lands");
+      rd(ADDR_ERR, data);
+      check(data[ERR_APPLY_REFUSED], $sformatf("ERR %08h: the dropped apply sets APPLY_REFUSED", data));
+      rd(ADDR_STATUS, data);
+      check(!data[2], $sformatf("STATUS %08h: no apply pending after the reset", data));
+      for (int l = 0; l < LANES; l++) rd_expect(BASE_SKEW + 4 * l, 0);
+    endtask
+
     virtual task body();
       tic_pass_probe pass = new();
       longint switch_slot;
@@ -2067,6 +2103,7 @@ package tic_tests_pkg;
       load_and_move();
       cal_on_landing(pass);
       cal_busy_apply();
+      cal_over_sync_apply();
       load_and_move();
       cal_on_landing(pass);
       check(pass.failed == 0, "no beat after a cleared set landed differs from 16 x");
