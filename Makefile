@@ -143,16 +143,19 @@ mutants:
 
 # FORMAL
 # Each proof runs in its own folder, and every proof runs even after another fails. sby exits
-# non-zero on a failed, undecided or broken proof. The proof tops then run under random traffic in
-# Verilator, so that every proof property also runs as a concurrent assertion. The landing proof
-# needs more than 15 minutes at its depth, so it runs only when named (FORMAL_PROOFS=tic_land).
+# non-zero on a failed, undecided or broken proof. tic_ring_core (k-induction) and tic_land (abc pdr)
+# are unbounded, and tic_ring is bounded at depth 24. tic_land_pair is bounded at depth 24 and needs
+# more than 40 minutes, so it runs only when named (FORMAL_PROOFS=tic_land_pair). The proof tops then
+# run under random traffic in Verilator, so that every proof property also runs as a concurrent
+# assertion, also with calibration resets taken over pending applies (+reset_over_apply).
 FORMAL_DIR := dv/formal
-FORMAL_PROOFS ?= tic_ring_core tic_ring
+FORMAL_PROOFS ?= tic_ring_core tic_ring tic_land
 FORMAL_SIM_SRCS := $(addprefix rtl/,tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv \
 	tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv) \
 	$(addprefix $(FORMAL_DIR)/,tic_formal_env.sv tic_formal_reset.sv tic_ring_rule_check.sv tic_ring_proof.sv \
 	tic_land_check.sv tic_land_proof.sv tic_formal_sim.sv)
 FORMAL_SIM_SEEDS ?= 1 2 3
+FORMAL_SIM_OVERLAP_SEEDS ?= 1 2
 
 formal:
 	@mkdir -p $(BUILD)/formal; failed=""; \
@@ -172,6 +175,13 @@ formal:
 	      ! grep -qE "%Error|Assertion failed" $$log && grep -q "TEST PASSED" $$log; then \
 	      echo "PASS formal_sim $$seed: $$(grep commits $$log)"; \
 	    else echo "FAIL formal_sim $$seed, see $$log"; failed="$$failed formal_sim_$$seed"; fi; \
+	  done; \
+	  for seed in $(FORMAL_SIM_OVERLAP_SEEDS); do \
+	    log=$$sim/reset_over_apply_$$seed.log; \
+	    if $$sim/Vtic_formal_sim +verilator+seed+$$seed +reset_over_apply > $$log 2>&1 && \
+	      ! grep -qE "%Error|Assertion failed" $$log && grep -q "TEST PASSED" $$log; then \
+	      echo "PASS formal_sim $$seed, calibration resets over pending applies: $$(grep commits $$log)"; \
+	    else echo "FAIL formal_sim $$seed +reset_over_apply, see $$log"; failed="$$failed formal_sim_overlap_$$seed"; fi; \
 	  done; \
 	else cat $$sim/build.log; failed="$$failed formal_sim_build"; fi; \
 	if [ -n "$$failed" ]; then echo "formal failed:$$failed"; exit 1; fi

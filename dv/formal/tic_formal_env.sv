@@ -2,10 +2,10 @@
 module tic_formal_env
   import tic_pkg::*;
 #(
-    // Without them the sets carry zeros, which leaves every commit and landing decision in place
-    // and makes the deep proofs of the sequencing affordable.
+    // Without them the sets carry zeros and the landings carry the given pair, which leaves every
+    // commit and landing decision in place and keeps the multipliers out of the proofs.
     parameter bit LoadData = 1'b1,  // staging and loop write-back values
-    parameter bit PairData = 1'b1   // held pairs of trim events
+    parameter bit PairData = 1'b1   // held pairs of trim events, else pair_skew_i and pair_esq_i
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -17,6 +17,8 @@ module tic_formal_env
     input  logic                     loop_read_i,    // the loops read the working set
     input  logic                     loop_commit_i,
     input  auto_event_t              auto_event_i,
+    input  skew_t                    pair_skew_i,    // held pair of every channel without PairData
+    input  esq_t                     pair_esq_i,
     output frame_ctrl_t              slot_ctrl_o,
     output coef_set_t    [BANKS-1:0] bank_o,
     output ctx_status_t              ctx_status_o,
@@ -55,8 +57,8 @@ module tic_formal_env
       loop_write.data    = '0;
     end
     if (!PairData) begin
-      trim_link.land_skew = '0;
-      trim_link.land_esq  = '0;
+      trim_link.land_skew = {LANES{pair_skew_i}};
+      trim_link.land_esq  = {LANES{pair_esq_i}};
     end
   end
 

@@ -18,11 +18,24 @@ module tic_formal_sim
   logic        loop_read;
   logic        loop_commit;
   lane_idx_t   watch_lane;
+  skew_t       pair_skew;
+  esq_t        pair_esq;
   logic        write_last;
+  logic        reset_over_apply;  // calibration resets also while an apply is pending
+
+  // An apply still pending when a calibration reset is taken lands on the cleared set, which the
+  // landing checks reject (see the known issues). The default traffic keeps the two apart, and
+  // +reset_over_apply lets them overlap.
+  logic        apply_pending;
+  logic        reset_pending;
+
+  assign apply_pending = u_land.ctx_status.apply_pending || u_value.ctx_status.apply_pending;
+  assign reset_pending = u_land.ctx_link.cal_pending || u_value.ctx_link.cal_pending;
 
   // Loop write-backs carry each proof's own epoch
   loop_write_t ring_loop;
   loop_write_t land_loop;
+  loop_write_t value_loop;
 
   tic_ring_proof u_ring (
       .clk_i        (clk),
@@ -37,6 +50,8 @@ module tic_formal_sim
       .auto_event_i (auto_event)
   );
 
+  // The landing proof top runs once as proved, with one fixed pair, and once with real loads and
+  // the held pairs computed from the working set.
   tic_land_proof u_land (
       .clk_i        (clk),
       .rst_ni       (rst_ni),
@@ -47,7 +62,26 @@ module tic_formal_sim
       .loop_write_i (land_loop),
       .loop_read_i  (loop_read),
       .loop_commit_i(loop_commit),
-      .watch_lane_i (watch_lane)
+      .watch_lane_i (watch_lane),
+      .pair_skew_i  (pair_skew),
+      .pair_esq_i   (pair_esq)
+  );
+
+  tic_land_proof #(
+      .Values(1'b1)
+  ) u_value (
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .frame_sync_i (frame_sync),
+      .slot_valid_i (slot_valid),
+      .ctx_cmd_i    (ctx_cmd),
+      .trim_cmd_i   (trim_cmd),
+      .loop_write_i (value_loop),
+      .loop_read_i  (loop_read),
+      .loop_commit_i(loop_commit),
+      .watch_lane_i (watch_lane),
+      .pair_skew_i  ('0),
+      .pair_esq_i   ('0)
   );
 
   // Events seen, so that a run that never reaches the properties is noticed
@@ -65,7 +99,7 @@ module tic_formal_sim
     end else begin
       ring_commits  <= ring_commits + 32'(u_ring.u_check.new_tag);
       landings      <= landings + 32'(u_land.u_check.land_due);
-      pairs_checked <= pairs_checked + 32'(u_land.u_check.land_moved_q[1]);
+      pairs_checked <= pairs_checked + 32'(u_value.u_check.land_moved_q[1]);
       cancels       <= cancels + 32'(u_land.u_check.busy_q && u_land.u_check.cancel);
     end
   end
@@ -93,21 +127,25 @@ module tic_formal_sim
   endtask
 
   initial begin
-    rst_ni          = 1'b0;
-    cycle           = 0;
-    ctx_cmd         = '0;
-    trim_cmd        = '0;
-    trim_cmd.settle = SETTLE_RESET;
-    ctx_cmd.map_ok  = '1;
-    auto_event      = '0;
-    frame_sync      = 1'b0;
-    slot_valid      = 1'b1;
-    loop_read       = 1'b0;
-    loop_commit     = 1'b0;
-    ring_loop       = '0;
-    land_loop       = '0;
-    watch_lane      = lane_idx_t'($urandom);
-    write_last      = 1'b0;
+    rst_ni           = 1'b0;
+    cycle            = 0;
+    ctx_cmd          = '0;
+    trim_cmd         = '0;
+    trim_cmd.settle  = SETTLE_RESET;
+    ctx_cmd.map_ok   = '1;
+    auto_event       = '0;
+    frame_sync       = 1'b0;
+    slot_valid       = 1'b1;
+    loop_read        = 1'b0;
+    loop_commit      = 1'b0;
+    ring_loop        = '0;
+    land_loop        = '0;
+    value_loop       = '0;
+    watch_lane       = lane_idx_t'($urandom);
+    pair_skew        = skew_t'($urandom);
+    pair_esq         = esq_t'($urandom);
+    write_last       = 1'b0;
+    reset_over_apply = $test$plusargs("reset_over_apply");
 
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -130,7 +168,7 @@ module tic_formal_sim
         ))
           0:       ctx_cmd.stage_we = 1'b1;
           1: begin
-            ctx_cmd.apply_req = 1'b1;
+            ctx_cmd.apply_req = reset_over_apply || !reset_pending;
             {ctx_cmd.apply_offset, ctx_cmd.apply_gain, ctx_cmd.apply_skew} = 3'($urandom);
             ctx_cmd.apply_at_sync = chance(50);
           end
@@ -139,7 +177,9 @@ module tic_formal_sim
             ctx_cmd.switch_mode    = mode_e'($urandom_range(1));
             ctx_cmd.switch_at_sync = chance(50);
           end
-          3:       ctx_cmd.cal_reset_req = chance(30);
+          3: begin
+            ctx_cmd.cal_reset_req = chance(30) && (reset_over_apply || !apply_pending);
+          end
           4:       ctx_cmd.ref_change = 1'b1;
           5, 6:    trim_cmd.move_req = 1'b1;
           7: begin
@@ -177,6 +217,7 @@ module tic_formal_sim
       loop_commit = chance(2);
       loop_stimulus(ring_loop, u_ring.u_env.read_epoch_q, 1'b0);
       loop_stimulus(land_loop, u_land.u_env.read_epoch_q, u_land.event_busy);
+      loop_stimulus(value_loop, u_value.u_env.read_epoch_q, u_value.event_busy);
       auto_event.acquire   = chance(1);
       auto_event.track     = !auto_event.acquire && chance(1);
       auto_event.enable    = chance(80);

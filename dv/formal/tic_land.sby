@@ -1,23 +1,26 @@
 [options]
-mode bmc
-depth 24
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 # The sequencer and the trim unit are read without their own assertions, which keeps their copies
-# of the banks out of the model, and the ring is read with its own.
+# of the banks out of the model. The ring is read without its own as well, because tic_ring_core
+# and tic_ring prove them.
 read_slang --no-synthesis-define -DFORMAL -DTIC_SMALL --blackboxed-module tic_ctx --blackboxed-module tic_trim tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv tic_formal_env.sv tic_land_check.sv tic_formal_reset.sv tic_land_proof.sv --top tic_land_proof
 setparam -unset FREE_ALL -unset FREE_EVENT -unset MODE_COPIES -unset COPY_STATUS -unset COPY_WORK -unset COPY_LINK -unset COPY_SKEW -unset c tic_land_proof/t:tic_ctx
 setparam -unset PREP_W -unset PREP_LOAD -unset m -unset l tic_land_proof/t:tic_trim
 delete =tic_ctx =tic_trim
-read_slang -DTIC_SMALL --blackboxed-module tic_ctx_ring tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv --top tic_ctx --top tic_trim
-setparam -unset HOLD_W -unset AGE_W -unset HOLD_LOAD -unset AGE_MAX tic_ctx/t:tic_ctx_ring
-delete =tic_ctx_ring
-read_slang --no-synthesis-define -DFORMAL -DTIC_SMALL tic_pkg.sv tic_ctx_ring.sv --top tic_ctx_ring
+read_slang -DTIC_SMALL tic_pkg.sv tic_esq.sv tic_copy_reg.sv tic_ctx_ring.sv tic_ctx.sv tic_trim_auto.sv tic_trim_prep.sv tic_trim_learn.sv tic_trim.sv --top tic_ctx --top tic_trim
 hierarchy -check -top tic_land_proof
 prep -top tic_land_proof
+flatten
+
+# SCHEDULE ONLY
+# The pair properties bring every working set and bank into the model, so tic_land_pair proves them.
+chformal -remove c:u_check.a_skew_before_landing c:u_check.a_land_pair
+opt_clean
 
 [files]
 rtl/tic_pkg.sv

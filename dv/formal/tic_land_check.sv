@@ -2,11 +2,13 @@
 module tic_land_check
   import tic_pkg::*;
 #(
-    parameter bit CheckPair = 1'b1  // compute the held pair of the watched channel
+    parameter bit CheckPair = 1'b1  // compute the held pair, else expect pair_skew_i and pair_esq_i
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  lane_idx_t                watch_lane_i,   // the one channel whose held pair is checked
+    input  skew_t                    pair_skew_i,
+    input  esq_t                     pair_esq_i,
     input  ctx_cmd_t                 ctx_cmd_i,
     input  trim_cmd_t                trim_cmd_i,
     input  ctx_status_t              ctx_status_i,
@@ -77,8 +79,8 @@ module tic_land_check
     square   = (2 * SKEW_W)'(skew_held) * (2 * SKEW_W)'(skew_held);
     esq_held = esq_t'((square + (1 << 14)) >> 15);
     if (!CheckPair) begin
-      skew_held = '0;
-      esq_held  = '0;
+      skew_held = pair_skew_i;
+      esq_held  = pair_esq_i;
     end
   end
 

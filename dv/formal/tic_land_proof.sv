@@ -1,7 +1,9 @@
 // Proof top of the trim landing: software moves and calibration resets under free traffic.
 module tic_land_proof
   import tic_pkg::*;
-(
+#(
+    parameter bit Values = 1'b0  // real loads and held pairs, for simulation
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        frame_sync_i,
@@ -11,7 +13,9 @@ module tic_land_proof
     input loop_write_t loop_write_i,
     input logic        loop_read_i,
     input logic        loop_commit_i,
-    input lane_idx_t   watch_lane_i
+    input lane_idx_t   watch_lane_i,
+    input skew_t       pair_skew_i,    // held pair of every landing without Values
+    input esq_t        pair_esq_i
 );
 
   frame_ctrl_t              slot_ctrl;
@@ -31,8 +35,8 @@ module tic_land_proof
 
   // Automatic events share the strobe and landing of software moves, so only moves are driven.
   tic_formal_env #(
-      .LoadData(1'b0),
-      .PairData(1'b0)
+      .LoadData(Values),
+      .PairData(Values)
   ) u_env (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -44,6 +48,8 @@ module tic_land_proof
       .loop_read_i  (loop_read_i),
       .loop_commit_i(loop_commit_i),
       .auto_event_i ('0),
+      .pair_skew_i  (pair_skew_i),
+      .pair_esq_i   (pair_esq_i),
       .slot_ctrl_o  (slot_ctrl),
       .bank_o       (bank),
       .ctx_status_o (ctx_status),
@@ -54,14 +60,17 @@ module tic_land_proof
       .trim_update_o(trim_update)
   );
 
-  // The held pairs go through multipliers that the solver cannot afford at the landing depth, so
-  // the proof carries zeros and checks the schedule. Simulation checks the pair values.
+  // The held pairs go through multipliers that the solver cannot afford, so the proof lands one free
+  // pair, fixed for the run, on every moved channel and loads zeros elsewhere. A pair that lands
+  // early, late or into the wrong bank then still shows. Simulation computes the real pairs.
   tic_land_check #(
-      .CheckPair(1'b0)
+      .CheckPair(Values)
   ) u_check (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .watch_lane_i (watch_lane_i),
+      .pair_skew_i  (pair_skew_i),
+      .pair_esq_i   (pair_esq_i),
       .ctx_cmd_i    (ctx_cmd_i),
       .trim_cmd_i   (trim_cmd_i),
       .ctx_status_i (ctx_status),
@@ -80,6 +89,12 @@ module tic_land_proof
 
   m_watch_lane_stable :
   assume property (@(posedge clk_i) disable iff (!rst_ni) watch_lane_i == $past(watch_lane_i));
+
+  m_pair_skew_stable :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) pair_skew_i == $past(pair_skew_i));
+
+  m_pair_esq_stable :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) pair_esq_i == $past(pair_esq_i));
 
   // The loops hold skew write-backs while an event is busy.
   m_loop_holds_skew :

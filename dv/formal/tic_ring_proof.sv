@@ -53,6 +53,8 @@ module tic_ring_proof
       .loop_read_i  (loop_read_i),
       .loop_commit_i(loop_commit_i),
       .auto_event_i (auto_event),
+      .pair_skew_i  ('0),
+      .pair_esq_i   ('0),
       .slot_ctrl_o  (slot_ctrl),
       .bank_o       (bank),
       .ctx_status_o (ctx_status),
