@@ -74,11 +74,12 @@ Failing tests
 Checks not yet in CI
 ====================
 
-- The trim-landing proof (``make formal FORMAL_PROOFS=tic_land``, bounded, depth 24) passed steps 0 to
-  18 and was stopped after 15 minutes, so no landing at the larger settling latencies is proved. Its
-  properties run in ``make formal``'s random simulation of the proof tops.
-  The ring and landing proofs tie the coefficient values to zero and check the commit and landing
-  schedule only, and read tic_trim without its own assertions, which read_slang refuses.
+- The proof of the landed pair values (``make formal FORMAL_PROOFS=tic_land_pair``, bounded, depth 24)
+  passed steps 0 to 22 in 30 minutes and was stopped at 40, so it covers one event only up to S = 4.
+  In CI these values rest on random simulation of the proof tops with real loads and held pairs (about
+  3,200 per seed). The landing proofs land one fixed pair and load zeros, so the held-pair arithmetic is
+  checked in simulation only, and they read tic_ctx and tic_trim without their own assertions, which
+  read_slang refuses.
 - ``make pnr`` is not set up.
 
 Weaknesses found by reasoning

@@ -87,7 +87,7 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Logs are in `build/test/`. |
 | `unit` | The unit testbenches of `dv/tb/unit` (MSD bank, qualification, offset and gain loops, divider, square root, solver, tracker, trim, registers, capture) on the small build and one seed. `UNIT_SIZES="small large"` and `UNIT_SEEDS` widen the run. |
 | `coverage` | Builds both testbenches with line and branch coverage, runs a fixed subset of `dv/tests.list` (in `scripts/coverage.py`), merges the data and fails below 90% of the RTL's lines or branches or on a testbench cover point never hit. Arms that cannot be reached are marked `coverage_off` in the source with their reason. |
-| `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction) and on `tic_ctx` with `tic_trim` (bounded, depth 24), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The trim-landing proof runs only with `FORMAL_PROOFS=tic_land`. |
+| `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction), of the ring with `tic_ctx` and `tic_trim` (bounded, depth 24) and of the trim landing schedule on the same units (abc pdr, unbounded), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The proof of the landed pair values runs only with `FORMAL_PROOFS=tic_land_pair`. |
 | `theory` | The full NumPy model run (about 4 minutes on 8 cores). |
 | `mutants` | Applies each row of `dv/mutants.tsv`, a table of deliberate one-line bugs, to a copy of the repository and runs its test. It fails on a survivor that is not waived in `dv/mutants_waived.tsv`. |
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
@@ -115,7 +115,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 581,406 cells, worst -52.5 ps (a shift select of the MSD accumulators, since given a copy per accumulator and not re-run at the top), total -912.4 ps; large build not finished, ten of its units met | `make synth` (known issue) |
 | RTL line and branch coverage | 90% | 99.6% of lines, 99.0% of branches, every testbench cover point hit | `make coverage` |
-| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); the landing proof passed to depth 18 of 24 and was stopped, so its properties rest on random simulation of the proof tops (about 3,400 landings per seed) | `make formal` (known issue for the landing) |
+| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. The whole large build has not finished synthesis, and no layout has been run.
