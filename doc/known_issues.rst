@@ -21,7 +21,14 @@ Targets missed
   window average of A and P instead removed the fixed error in a second trial (the seven large misses
   reached -65.8 to -83.0 dBc, every small run -75.8 dBc or better), but its half-window delay made the
   loops at the higher gains of ``og_loops`` and ``og_drift`` miss their accuracy checks and turned four
-  passing large runs into misses, so it was not adopted either. Tones within about fs/(KW) of an odd
+  passing large runs into misses, so it was not adopted either. The half window of delay pushes loops
+  that are already near their stability edge past it. A third trial read an extrapolation from the last
+  three window averages, which settles as fast as today's read wherever BETA_K exceeds the window's log2
+  size. It passed ``og_loops`` and ``og_drift`` and brought large single seeds 5, 10, 13 and 18 and dual
+  seed 8 inside the target (every small run -76.3 dBc or better), but single seeds 2 and 6 and dual seeds
+  2 and 12 fell to -58.1 to -66.7 dBc. In each of those the tracker leaves a skew mode of 0.002 to
+  0.004 Ts, which today's gain error of the same mode happens to cancel, so the read waits for a
+  tracker that removes those modes. Tones within about fs/(KW) of an odd
   multiple of fs/(2K) fail the variance-spread check in every window and are never calibrated (large
   dual seeds 10 and 20 at K = 16).
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left 0.0020 and
