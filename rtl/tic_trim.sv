@@ -71,6 +71,7 @@ module tic_trim
   logic        [   LANES-1:0]            auto_up;
   logic                                  auto_rail;
   logic                                  auto_ok;
+  logic                                  auto_load;  // operands taken, even if nothing moves
   logic                                  auto_accept;
   logic                                  auto_dropped;
   logic                                  auto_landed;
@@ -103,7 +104,9 @@ module tic_trim
   trim_code_t  [   LANES-1:0]            phys_other_q;  // mode that does not run after this slot
 
   // Decisions of this slot
-  mode_e                                 mode;
+  mode_e                                 mode;  // code context, event operands, trim port
+  mode_e                                 step_mode;  // step context
+  mode_e                                 learn_mode;  // step learning
   mode_e                                 mode_next;
   mode_e                                 mode_other;
   logic                                  move_ok;
@@ -123,9 +126,44 @@ module tic_trim
   logic                                  flagged_next;
 
   // SLOT DECISION
-  assign mode = ctx_link_i.mode;
-  assign mode_next = ctx_link_i.switch_take ? ctx_link_i.switch_mode : mode;
+  assign mode_next = ctx_link_i.switch_take ? ctx_link_i.switch_mode : ctx_link_i.mode;
 
+  // RUNNING MODE COPIES
+  // The unit keeps its own copies of the running mode, loaded from the mode after each slot, so
+  // the mode selects of the code, step and learner contexts start at a local register with a
+  // small fanout instead of at the link from the contexts unit. The copies are written out rather
+  // than generated, so the formal scripts that read this unit as a black box see no new parameter.
+  tic_copy_reg #(
+      .T    (mode_e),
+      .RESET(MODE_SINGLE)
+  ) u_mode_code (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (mode_next),
+      .q_o   (mode)
+  );
+
+  tic_copy_reg #(
+      .T    (mode_e),
+      .RESET(MODE_SINGLE)
+  ) u_mode_step (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (mode_next),
+      .q_o   (step_mode)
+  );
+
+  tic_copy_reg #(
+      .T    (mode_e),
+      .RESET(MODE_SINGLE)
+  ) u_mode_learn (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (mode_next),
+      .q_o   (learn_mode)
+  );
+
+  // EVENT REQUESTS
   // A requested calibration reset cancels the event from the slot after the request, and keeps
   // cancelling events accepted until it is taken, so none of them strobes or lands.
   assign busy = busy_q && !ctx_link_i.cal_pending;
@@ -144,10 +182,15 @@ module tic_trim
   assign auto_accept = auto_request && auto_ok;
   assign auto_dropped = auto_request && !auto_ok;
 
+  // The operands of a request are loaded whenever it is acceptable, before the tracking check has
+  // found a channel to move, which keeps the check off the wide operand registers. A request that
+  // moves nothing leaves them unused, because it is only taken while no event is busy.
+  assign auto_load = (auto_event_i.acquire || auto_event_i.track) && auto_ok;
+
   // An automatic request comes in the cycle before its request edge, so its event starts in the
   // cycle after acceptance, like a move accepted at that edge. This also keeps the tracking check
   // of the working set off the next-slot decision.
-  assign accept = move_accept || auto_accept;
+  assign accept = move_accept || auto_load;
   assign event_start = move_accept || auto_start_q;
   assign start_mask = auto_start_q ? auto_mask_q : move_mask;
   assign flagged_strobe = boot_q || ctx_link_i.switch_take || ctx_link_i.cal_take;
@@ -168,15 +211,14 @@ module tic_trim
   end
 
   // AUTOMATIC REQUEST
+  // The request of edge k is judged on the mode running after slot k - 1, with that mode's working
+  // set and codes after the slot, so a switch on slot k - 1 counts.
   tic_trim_auto u_auto (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .auto_event_i(auto_event_i),
-      .mode_i      (mode),
-      .skew_i      (ctx_link_i.work_skew),
-      .skew_next_i (ctx_next_i.work_skew),
-      .code_i      (code_q[mode]),
       .mode_next_i (mode_next),
+      .skew_next_i (ctx_next_i.work_skew),
       .code_next_i (code_d[mode_next]),
       .request_o   (auto_request),
       .mask_o      (auto_mask),
@@ -194,7 +236,7 @@ module tic_trim
       move_delta[l] = $signed({1'b0, cmd_i.stage_code[l]}) - $signed({1'b0, code_q[mode][l]});
     end
 
-    if (auto_accept) begin
+    if (auto_load) begin
       accept_mask  = auto_mask;
       accept_code  = auto_code;
       accept_base  = auto_base;
@@ -308,7 +350,7 @@ module tic_trim
       .start_i(accept),
       .base_i (accept_base),
       .delta_i(accept_delta),
-      .step_i (step_q[mode]),
+      .step_i (step_q[step_mode]),
       .skew_o (held_skew),
       .esq_o  (held_esq),
       .done_o (prep_done)
@@ -326,11 +368,11 @@ module tic_trim
   tic_trim_learn u_learn (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .mode_i         (mode),
+      .mode_i         (learn_mode),
       .skew_i         (ctx_link_i.work_skew),
       .mode_next_i    (ctx_next_i.mode),
       .skew_next_i    (ctx_next_i.work_skew),
-      .step_i         (step_q[mode]),
+      .step_i         (step_q[learn_mode]),
       .update_i       (auto_event_i.learn),
       .update_groups_i(auto_event_i.learn_groups),
       .update_ref_i   (auto_event_i.est_ref),
@@ -338,7 +380,7 @@ module tic_trim
       .shift_i        (auto_event_i.learn_shift),
       .event_i        (accept),
       .event_mask_i   (accept_mask),
-      .track_i        (auto_accept && !auto_event_i.acquire),
+      .track_i        (auto_load && !auto_event_i.acquire),
       .up_i           (auto_up),
       .event_ref_i    (auto_event_i.est_ref),
       .land_i         (auto_landed),
@@ -361,12 +403,12 @@ module tic_trim
     // A learned step is taken at the read point, and a step write at the same edge wins.
     for (int l = 0; l < LANES; l++) begin
       if (learn_we[l]) begin
-        step_d[mode][l] = learn_step[l];
+        step_d[step_mode][l] = learn_step[l];
       end
     end
 
     if (cmd_i.step_we) begin
-      step_d[mode][cmd_i.step_lane] = cmd_i.step_data;
+      step_d[step_mode][cmd_i.step_lane] = cmd_i.step_data;
     end
 
     // A step write that completes at edge k takes effect at edge k, before the decision of slot k,
@@ -510,7 +552,7 @@ module tic_trim
 
   always_comb begin
     status_o.code          = code_q[mode];
-    status_o.step          = step_q[mode];
+    status_o.step          = step_q[step_mode];
     status_o.event_pending = busy;
     status_o.move_refused  = move_refused;
     status_o.rail          = auto_rail;
@@ -639,7 +681,7 @@ module tic_trim
     !(auto_event_i.acquire && auto_event_i.track));
 
   a_auto_not_with_move :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_accept && move_accept));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_load && move_accept));
 
   a_next_mask_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -654,6 +696,10 @@ module tic_trim
       assert property (@(posedge clk_i) disable iff (!rst_ni) step_q[m][l] >= STEP_LEARN_MIN);
     end
   end
+
+  a_mode_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mode == ctx_link_i.mode && step_mode == ctx_link_i.mode && learn_mode == ctx_link_i.mode);
 
   a_settle_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

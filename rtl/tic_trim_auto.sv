@@ -5,11 +5,8 @@ module tic_trim_auto
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  auto_event_t             auto_event_i,
-    input  mode_e                   mode_i,        // running mode
-    input  skew_t       [LANES-1:0] skew_i,        // running working set
-    input  skew_t       [LANES-1:0] skew_next_i,   // running working set after this slot
-    input  trim_code_t  [LANES-1:0] code_i,        // running codes
     input  mode_e                   mode_next_i,   // running mode after this slot
+    input  skew_t       [LANES-1:0] skew_next_i,   // its working set after this slot
     input  trim_code_t  [LANES-1:0] code_next_i,   // its codes after this slot
     output logic                    request_o,     // an event to accept or drop
     output logic        [LANES-1:0] mask_o,        // channels the event moves or rewrites
@@ -20,31 +17,29 @@ module tic_trim_auto
     output logic                    rail_o         // a tracking step stopped at a rail
 );
 
-  localparam int unsigned ABS_W = SKEW_W + 1;
+  typedef logic [SKEW_W-1:0] size_t;
 
-  logic      [LANES-1:0]            in_group;
-  logic      [LANES-1:0]            is_ref;
-  logic      [LANES-1:0]            candidate;
-  logic      [LANES-1:0]            at_rail;
-  logic      [LANES-1:0]            track_move;
-  logic      [LANES-1:0][ABS_W-1:0] magnitude_q;  // abs(d) of skew_i
-  logic      [LANES-1:0]            top_q;  // code_i at 127
-  logic      [LANES-1:0]            bottom_q;  // code_i at 0
-  mode_e                            mode_q;  // mode_i
-  lane_idx_t                        ref_offset;
-  logic      [LANES-1:0]            group_of;
+  logic      [LANES-1:0] in_group;
+  logic      [LANES-1:0] is_ref;
+  size_t     [LANES-1:0] size_less_one;  // abs(d) - 1 when d < 0, d otherwise
+  logic      [LANES-1:0] beyond;  // abs(d) above the threshold
+  logic      [LANES-1:0] candidate;
+  logic      [LANES-1:0] at_rail;
+  logic      [LANES-1:0] track_move;
+  lane_idx_t             ref_offset;
+  logic      [LANES-1:0] group_of;
 
   // REFERENCE OF EACH GROUP
   // ref is EST_REF modulo K, so the dual mode drops the top index bit.
   always_comb begin
     ref_offset = auto_event_i.est_ref;
-    if (mode_q == MODE_DUAL) begin
+    if (mode_next_i == MODE_DUAL) begin
       ref_offset[LANE_W-1] = 1'b0;
     end
     for (int l = 0; l < LANES; l++) begin
-      group_of[l] = mode_q == MODE_DUAL && l >= HALF_LANES;
+      group_of[l] = mode_next_i == MODE_DUAL && l >= HALF_LANES;
       in_group[l] = auto_event_i.groups[group_of[l]];
-      if (mode_q == MODE_DUAL) begin
+      if (mode_next_i == MODE_DUAL) begin
         is_ref[l] = lane_idx_t'(l) == {group_of[l], ref_offset[LANE_W-2:0]};
       end else begin
         is_ref[l] = lane_idx_t'(l) == ref_offset;
@@ -52,38 +47,20 @@ module tic_trim_auto
     end
   end
 
-  function automatic logic [ABS_W-1:0] magnitude_of(input skew_t skew);
-    logic signed [ABS_W-1:0] wide;
-    wide = ABS_W'(skew);
-    return wide < 0 ? -wide : wide;
-  endfunction
-
-  // MAGNITUDES AND RAILS
-  // The state after this slot is the one a request in the next cycle is judged on, so magnitudes,
-  // rails and the mode are formed a cycle ahead and the acceptance starts from flops with a small
-  // fanout.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      magnitude_q <= '0;
-      top_q       <= '0;
-      bottom_q    <= '0;
-      mode_q      <= MODE_SINGLE;
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        magnitude_q[l] <= magnitude_of(skew_next_i[l]);
-        top_q[l]       <= code_next_i[l] == TRIM_MAX;
-        bottom_q[l]    <= code_next_i[l] == '0;
-      end
-      mode_q <= mode_next_i;
-    end
-  end
-
   // TRACKING CHECK
+  // A negative d is inverted rather than negated, and abs(d) > threshold becomes ~d >= threshold,
+  // so one comparator and no adder sits between the working set and the request.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      up_o[l] = !skew_i[l][SKEW_W-1];
-      candidate[l] = in_group[l] && !is_ref[l] && magnitude_q[l] > ABS_W'(auto_event_i.threshold);
-      at_rail[l] = candidate[l] && (up_o[l] ? top_q[l] : bottom_q[l]);
+      up_o[l] = !skew_next_i[l][SKEW_W-1];
+      size_less_one[l] = up_o[l] ? size_t'(skew_next_i[l]) : ~size_t'(skew_next_i[l]);
+      if (up_o[l]) begin
+        beyond[l] = size_less_one[l] > auto_event_i.threshold;
+      end else begin
+        beyond[l] = size_less_one[l] >= auto_event_i.threshold;
+      end
+      candidate[l] = in_group[l] && !is_ref[l] && beyond[l];
+      at_rail[l] = candidate[l] && (up_o[l] ? code_next_i[l] == TRIM_MAX : code_next_i[l] == '0);
       track_move[l] = candidate[l] && !at_rail[l];
     end
   end
@@ -93,20 +70,20 @@ module tic_trim_auto
     for (int l = 0; l < LANES; l++) begin
       if (auto_event_i.acquire) begin
         mask_o[l] = in_group[l] && !is_ref[l];
-        code_o[l] = mask_o[l] ? auto_event_i.code[l] : code_i[l];
+        code_o[l] = mask_o[l] ? auto_event_i.code[l] : code_next_i[l];
         base_o[l] = auto_event_i.base[l];
       end else begin
         mask_o[l] = track_move[l];
         if (!track_move[l]) begin
-          code_o[l] = code_i[l];
+          code_o[l] = code_next_i[l];
         end else if (up_o[l]) begin
-          code_o[l] = code_i[l] + 1'b1;
+          code_o[l] = code_next_i[l] + 1'b1;
         end else begin
-          code_o[l] = code_i[l] - 1'b1;
+          code_o[l] = code_next_i[l] - 1'b1;
         end
-        base_o[l] = event_base_t'(skew_i[l]);
+        base_o[l] = event_base_t'(skew_next_i[l]);
       end
-      delta_o[l] = $signed({1'b0, code_o[l]}) - $signed({1'b0, code_i[l]});
+      delta_o[l] = $signed({1'b0, code_o[l]}) - $signed({1'b0, code_next_i[l]});
     end
   end
 
@@ -126,27 +103,36 @@ module tic_trim_auto
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
-    a_magnitude_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) magnitude_q[l] == magnitude_of(
-        skew_i[l]
-    ));
+  localparam int unsigned COMPARE_W = SKEW_W + 1;
 
-    a_rails_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      top_q[l] == (code_i[l] == TRIM_MAX) && bottom_q[l] == (code_i[l] == '0));
-  end
+  typedef logic signed [COMPARE_W-1:0] compare_t;
 
-  a_mode_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_q == mode_i);
+  function automatic logic [COMPARE_W-1:0] magnitude_of(input skew_t skew);
+    compare_t wide;
+    wide = compare_t'(skew);
+    return wide < 0 ? -wide : wide;
+  endfunction
+
+  logic [LANES-1:0][COMPARE_W-1:0] magnitude;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      assert (!request_o || !is_ref[l] || !in_group[l] || code_o[l] == code_i[l])
-      else $error("reference channel %0d moves in an automatic event", l);
-      assert (!request_o || auto_event_i.acquire || delta_o[l] inside {-1, 0, 1})
-      else $error("tracking step of channel %0d is not one code", l);
+      magnitude[l] = magnitude_of(skew_next_i[l]);
     end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
+    a_beyond_threshold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beyond[l] == (magnitude[l] > COMPARE_W'(auto_event_i.threshold)));
+
+    a_reference_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_o && is_ref[l] |-> !mask_o[l] && code_o[l] == code_next_i[l]);
+
+    a_tracking_one_code :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_o && !auto_event_i.acquire |-> delta_o[l] inside {-1, 0, 1});
   end
 `endif
 

@@ -168,6 +168,12 @@ module tic_trim_tb;
   int p_freeze;
   int p_apply;
   bit plant;  // working set follows true steps, for the learning run
+  bit force_switch;  // next slot switches to the other mode
+  bit hold_sets;  // no write-backs
+  bit jump_sets;  // write-backs of jump_value into every lane at the next edge
+  int jump_value[M];
+  int drift_kind[M];  // write-back at the next edge: 0 none, 1 toward target, 2 step, 3 jump
+  int drift_value[M];
   int true_step[M];
   int plant_target[M];
   bit plant_active[M];
@@ -271,18 +277,21 @@ module tic_trim_tb;
   endfunction
 
   // AUTOMATIC REQUEST OF THE SPECIFICATION
-  // Returns whether the request is an event, with its channels, codes and held pairs.
-  function automatic bit form_request(output bit mask[M], output int new_code[M],
+  // Returns whether the request is an event, with its channels, codes and held pairs. The request
+  // is judged on mode m, the one running after the slot, with its working set and codes after the
+  // slot.
+  function automatic bit form_request(input int m, input int work_after[M], input int code_after[M],
+                                      output bit mask[M], output int new_code[M],
                                       output int pair[M], output int dir[M], output bit rail);
     bit any = 0;
     rail = 0;
     for (int l = 0; l < M; l++) begin
-      int g = group_of(mode, l);
-      bit member = req_groups[g] && (mode == 1 || g == 0);
-      bit is_ref = l == ref_of(mode, g, req_ref);
-      int d = work[mode][l];
+      int g = group_of(m, l);
+      bit member = req_groups[g] && (m == 1 || g == 0);
+      bit is_ref = l == ref_of(m, g, req_ref);
+      int d = work_after[l];
       mask[l] = 0;
-      new_code[l] = code[mode][l];
+      new_code[l] = code_after[l];
       pair[l] = 0;
       dir[l] = d > 0 ? 1 : -1;
       if (!member || is_ref) continue;
@@ -291,18 +300,18 @@ module tic_trim_tb;
         new_code[l] = req_code[l];
         pair[l] = clamp(
             longint'(req_base[l]) -
-                        (longint'(new_code[l]) - longint'(code[mode][l])) * longint'(step[mode][l]),
+                        (longint'(new_code[l]) - longint'(code_after[l])) * longint'(step[m][l]),
             -SKEW_LIMIT,
             SKEW_LIMIT
         );
       end else if ((d < 0 ? -d : d) > req_threshold) begin
-        if ((d > 0 && code[mode][l] == CODE_TOP) || (d < 0 && code[mode][l] == 0)) begin
+        if ((d > 0 && code_after[l] == CODE_TOP) || (d < 0 && code_after[l] == 0)) begin
           rail = 1;
         end else begin
           mask[l] = 1;
-          new_code[l] = code[mode][l] + dir[l];
-          pair[l] = clamp(longint'(d) - longint'(dir[l]) * longint'(step[mode][l]), -SKEW_LIMIT,
-                          SKEW_LIMIT);
+          new_code[l] = code_after[l] + dir[l];
+          pair[l] =
+              clamp(longint'(d) - longint'(dir[l]) * longint'(step[m][l]), -SKEW_LIMIT, SKEW_LIMIT);
         end
       end
       any |= mask[l];
@@ -323,6 +332,9 @@ module tic_trim_tb;
     bit event_on[M];
     bit learn_update[M];
     int v[M];
+    int mode_after;
+    int view_work[M];
+    int view_code[M];
 
     for (int l = 0; l < M; l++) begin
       exp_status_code[l] = code[plan_now.mode][l];
@@ -342,14 +354,16 @@ module tic_trim_tb;
     if (plan_now.cal_pending) ev_busy = 0;
     exp_busy = ev_busy;
 
-    // Requests of this cycle, judged on the state before the slot
+    // Requests of this cycle. Acceptance is judged on the state before the slot, and the channels
+    // of an automatic request on the running mode, working set and codes after it.
     start_auto = pend_auto;
     pend_auto = 0;
     soft_ok = freeze && !ev_busy && !start_auto && !plan_now.apply_pending;
     soft_accept = move_req && soft_ok;
     exp_refused = move_req && !soft_ok;
+    view_after_slot(n, mode_after, view_work, view_code);
     auto_req = (req_acquire || req_track) &&
-        form_request(req_mask, req_new, req_pair, req_dir, rail);
+        form_request(mode_after, view_work, view_code, req_mask, req_new, req_pair, req_dir, rail);
     // A calibration reset requested in this cycle is pending after the slot and refuses it too.
     auto_ok = !freeze && req_enable && !ev_busy && !start_auto && !plan_now.apply_pending &&
               !plan_now.cal_pending && !plan_next.cal_pending && !plan_now.switch_take &&
@@ -552,9 +566,56 @@ module tic_trim_tb;
       else count_track++;
     end
 
+    // Write-backs stored at the next edge belong to the state after the slot.
+    for (int l = 0; l < M; l++) work[mode][l] = drifted(l, work[mode][l]);
+    for (int l = 0; l < M; l++) begin
+      bit same = work[mode][l] == view_work[l] && code[mode][l] == view_code[l];
+      if (mode != mode_after || !same) begin
+        $fatal(1, "testbench: view of slot %0d after the slot differs at lane %0d", n, l);
+      end
+    end
+
     exp_unsettled   = n <= unsettled_until;
     exp_switch_land = 0;
     foreach (switch_land_slots[i]) if (switch_land_slots[i] == n) exp_switch_land = 1;
+  endfunction
+
+  // STATE AFTER A SLOT
+  // Running mode, its working set and its codes after slot n, from the state before the slot and
+  // the decisions of the contexts unit. Called after a requested calibration reset has cancelled
+  // the busy event.
+  function automatic void view_after_slot(longint n, output int m, output int work_after[M],
+                                          output int code_after[M]);
+    bit land = ev_busy && ev_strobed && ev_land == n && !plan_now.switch_take;
+    bit strobe = ev_busy && !ev_cal && !ev_strobed && n >= ev_ready && plan_now.event_ok &&
+        !plan_now.switch_take && !plan_now.cal_take;
+    bit fold = plan_now.switch_take && ev_busy && ev_strobed && !ev_cal;
+    m = plan_now.switch_take ? plan_now.switch_mode : mode;
+    for (int l = 0; l < M; l++) begin
+      work_after[l] = work[m][l];
+      code_after[l] = code[m][l];
+      // Held pairs land in the running mode, or fold into it when a switch re-enters it.
+      if (m == mode && ev_mask[l] && (fold || (land && !ev_cal))) work_after[l] = ev_pair[l];
+      if (strobe && ev_mask[l]) code_after[l] = ev_code[l];
+      if (plan_now.cal_take) begin
+        work_after[l] = 0;
+        code_after[l] = CODE_RESET;
+      end
+      work_after[l] = drifted(l, work_after[l]);
+    end
+  endfunction
+
+  // Skew of lane l after the write-back chosen for the present cycle
+  function automatic int drifted(int l, int skew);
+    case (drift_kind[l])
+      1: begin
+        int delta = drift_value[l] - skew;
+        return delta == 0 ? skew : skew + delta / 4 + (delta > 0 ? 1 : -1);
+      end
+      2: return clamp(longint'(skew) + longint'(drift_value[l]), -SKEW_LIMIT, SKEW_LIMIT);
+      3: return drift_value[l];
+      default: return skew;
+    endcase
   endfunction
 
   // STIMULUS OF ONE CYCLE
@@ -607,21 +668,29 @@ module tic_trim_tb;
     if (!plant && chance(4) && !learn) req_ref = pick(0, M - 1);
   endtask
 
-  // Working set changes that stand for loop write-backs, stored at the next edge
-  task automatic drift_working_set();
+  // Working set changes that stand for loop write-backs, stored at the next edge into the mode
+  // running after the slot
+  task automatic choose_drift();
     for (int l = 0; l < M; l++) begin
+      drift_kind[l] = 0;
       if (plant) begin
-        if (plant_active[l] && work[mode][l] != plant_target[l]) begin
-          int delta = plant_target[l] - work[mode][l];
-          work[mode][l] += delta / 4 + (delta > 0 ? 1 : -1);
+        if (plant_active[l]) begin
+          drift_kind[l]  = 1;
+          drift_value[l] = plant_target[l];
         end
       end else if (chance(30)) begin
-        work[mode][l] =
-            clamp(longint'(work[mode][l]) + longint'(pick(-40, 40)), -SKEW_LIMIT, SKEW_LIMIT);
+        drift_kind[l]  = 2;
+        drift_value[l] = pick(-40, 40);
       end else if (chance(2)) begin
-        work[mode][l] = pick(-SKEW_LIMIT, SKEW_LIMIT);
+        drift_kind[l]  = 3;
+        drift_value[l] = pick(-SKEW_LIMIT, SKEW_LIMIT);
       end
     end
+  endtask
+
+  // Working sets held still for a directed case
+  task automatic no_drift();
+    for (int l = 0; l < M; l++) drift_kind[l] = 0;
   endtask
 
   // Decisions of the contexts unit for the next slot
@@ -634,7 +703,12 @@ module tic_trim_tb;
     plan_next.switch_mode = plan_next.mode;
     plan_next.cal_take = 0;
     // A switch is at least two slots after the previous one and three after a lane map write.
-    if (chance(p_switch) && n + 1 >= last_switch + 2 && n + 1 >= map_change + 3) begin
+    if (force_switch) begin
+      plan_next.switch_take = 1;
+      plan_next.switch_mode = 1 - plan_next.mode;
+      last_switch = n + 1;
+      force_switch = 0;
+    end else if (chance(p_switch) && n + 1 >= last_switch + 2 && n + 1 >= map_change + 3) begin
       plan_next.switch_take = 1;
       plan_next.switch_mode = chance(700) ? 1 - plan_next.mode : plan_next.mode;
       last_switch = n + 1;
@@ -781,8 +855,18 @@ module tic_trim_tb;
     plan_next_slot(slot);
     if (remap) maybe_remap(slot);
     work_slot = work;
+    if (jump_sets) begin
+      for (int l = 0; l < M; l++) begin
+        drift_kind[l]  = 3;
+        drift_value[l] = jump_value[l];
+      end
+      jump_sets = 0;
+    end else if (hold_sets) begin
+      no_drift();
+    end else begin
+      choose_drift();
+    end
     model_slot(slot);
-    drift_working_set();
     drive();
     exp_next_busy = ev_busy && !plan_next.cal_pending;
     exp_next_land = exp_next_busy && ev_strobed && ev_land == slot + 1;
@@ -890,6 +974,69 @@ module tic_trim_tb;
     end
   endtask
 
+  // SWITCH BEFORE A TRACKING REQUEST
+  // A tracking request in the cycle of a switch slot is judged on the mode entered. With skews
+  // beyond the threshold only in the mode left, nothing moves and nothing is dropped. With them
+  // only in the mode entered, the request is dropped, because the switch makes it stale.
+  task automatic switch_request_case(bit moves_in_new);
+    int dropped_before = count_dropped;
+    bit expect_dropped;
+    p_move = 0;
+    p_auto = 0;
+    p_learn = 0;
+    p_switch = 0;
+    p_cal = 0;
+    p_step = 0;
+    p_event_ok = 1000;
+    p_freeze = 0;
+    p_apply = 0;
+    freeze = 0;
+    hold_sets = 1;
+    while (pend_auto || ev_busy || plan_now.cal_pending) cycle();
+    // The running mode's skews arrive as write-backs, and the other mode's are its saved context.
+    for (int l = 0; l < M; l++) begin
+      int skew = (l % 2 == 1 ? 1 : -1) * 6000;
+      jump_value[l]   = moves_in_new ? 0 : skew;
+      work[1-mode][l] = moves_in_new ? skew : 0;
+    end
+    jump_sets = 1;
+    // No lane map write in the slots before the switch
+    repeat (4) begin
+      @(negedge clk);
+      choose_stimulus();
+      cycle_body(0);
+    end
+
+    // The switch slot, then the request in its cycle
+    @(negedge clk);
+    choose_stimulus();
+    force_switch = 1;
+    cycle_body(0);
+    @(negedge clk);
+    move_req = 0;
+    step_write = 0;
+    learn = 0;
+    cal_request = 0;
+    req_acquire = 0;
+    req_track = 1;
+    req_groups = 2'b11;
+    req_gen = gen_now;
+    req_enable = 1;
+    req_ref = 0;
+    req_threshold = 3146;
+    check(plan_now.switch_take, "directed case: no switch on the request slot");
+    cycle_body(0);
+    req_track = 0;
+    expect_dropped = exp_dropped;
+    check(expect_dropped == moves_in_new, $sformatf(
+          "directed case: the model drops %0d, expected %0d", expect_dropped, moves_in_new));
+    check(!exp_accepted, "directed case: a request on a switch slot is accepted");
+    $display("switch before a tracking request, moves in the %s mode: dropped %0d",
+             moves_in_new ? "new" : "old", count_dropped - dropped_before);
+    repeat (8) cycle();
+    hold_sets = 0;
+  endtask
+
   // One tracker update of group 0 in the next cycle, period 4 and shift 1
   task automatic tracker_update();
     @(negedge clk);
@@ -937,10 +1084,16 @@ module tic_trim_tb;
     checks = 0;
     total_slots = 0;
     plant = 0;
+    force_switch = 0;
+    hold_sets = 0;
+    jump_sets = 0;
     reset_dut();
 
     // Learning with exact steps and the plant's true steps, in single-input mode
     learning_run(12);
+
+    // A switch on the slot before a tracking request, from each mode
+    for (int round = 0; round < 4; round++) switch_request_case(round[1]);
 
     // Random traffic
     p_move = 15;
