@@ -61,7 +61,9 @@ Targets missed
   synthesis merged the per-lane copies, buffered 17 deep. Each accumulator now has its own kept copy of
   its select. tic_msd alone then meets with 246.5 ps to spare at the small size (``make synth-small
   TOP=tic_msd``), and the top has not been re-synthesized since. The error unit of tic_track misses by
-  29 ps and the mode select of tic_trim's code and step registers by 0.8 ps. The running-mode net that
+  29 ps. tic_trim alone now meets with 264.5 ps to spare at the small size and 182.1 ps at the large
+  size, its selects driven by its own copies of the running mode. Its tracking check now starts at
+  tic_ctx's working set after the slot, a path between units that only the top's synthesis times. The running-mode net that
   failed by 556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The
   whole large build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out,
   tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim
@@ -71,10 +73,6 @@ Targets missed
 Failing tests
 =============
 
-- ``inflight`` small seed 1 and large seed 2: a tracking request at edge k that follows a mode switch
-  taken on slot k - 1 sets ``ERR.AUTO_DROPPED``. The specification builds the event from the mode running
-  after slot k - 1, where no channel moves, so no event is made and nothing is dropped. The RTL judges the
-  moves on the old mode's working set. The request is refused either way, so only the error bit differs.
 - ``qual_cases`` large: the offsets carry the spatial ripple of the first bullet above when the
   silence case starts, so silence keeps power above QUAL_POWER and fails only the variance ratio.
 
@@ -91,6 +89,14 @@ Checks not yet in CI
 
 Weaknesses found by reasoning
 =============================
+
+- An automatic event's acceptance (no event busy, no apply pending) is judged on the state before
+  slot k - 1, where the specification says after it, so a landing or an apply taken on slot k - 1
+  would refuse a request the specification accepts. This was found by reading the RTL, and no test
+  places the two on those slots yet.
+- The held pairs of an automatic event use the steps from before edge k. The reference model uses the
+  steps after that edge's register writes, so a step write completing exactly at edge k would differ.
+  No test writes a step there.
 
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
   with the old codes but corrected with the new set. The error is second order in the step and limited
