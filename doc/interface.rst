@@ -701,7 +701,7 @@ updates carry no bias.
    o'(c) = clamp(o(c) + rne16(do(c)), -2048, 2047)
 
    Pm    = (sum_c P(c)) >> kappa,   lambda = position of the leading one of Pm
-   f(c)  = P(c) - Pm,               h = lambda + GAIN_SHIFT - 33
+   f(c)  = P(c) - Pm,               h = lambda + gs - 33
    q(c)  = f(c) >>> h  when h >= 0,  f(c) << -h  otherwise
    dg(c) = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
    g'(c) = clamp(g(c) + rne16(dg(c)), -32768, 32767)
@@ -711,6 +711,19 @@ to the group mean power, with the inverse of the mean power taken as a power of 
 each update is the common-mode leakage, 2^-4 of the group mean of o or g per window, so the group means
 stay at zero. When Pm is zero the gains are left as they are. OFFSET_SHIFT and GAIN_SHIFT come from
 ``OG_GAIN``.
+
+The gain shift gs of a group ramps down to GAIN_SHIFT while P fills after a hardware reset or a
+restart:
+
+.. code-block:: text
+
+   gs = min(15, GAIN_SHIFT + max(0, BETA_K - w - floor(log2(n))))
+
+n is the group's ``QUAL_COUNT`` after this decision, and BETA_K and w are those of the window. The
+offset loop needs no ramp, because A(c) - mean A grows with the fill of A. The gain loop divides by Pm,
+which cancels the fill, so without the ramp it would run at full gain from the first window on, while P
+holds a few hundred slots and a tone's ripple in it is several times its settled size. That ripple
+would be written into the gains and appear as image spurs.
 
 Calibration sequence
 --------------------

@@ -37,10 +37,6 @@ Targets missed
   every tracker update moves d past TRIM_THRESHOLD, the event's landing clears C, and the next update
   waits 2^(BETA_K + 2) eligible slots, so only a few updates run in 2^17 frames. The theory model misses
   the target as well at K = 8 (best 0.00203 Ts), K = 16 (0.0023) and K = 32 (0.0028) (``make theory``).
-- A mode switched back to meets -70 dBc within 1,024 frames in every run (-77.0 to -82.0 dBc) except
-  the small build's dual-input mode after a calibration reset (-66.4 dBc, ``cal_midway``); the small
-  dual-input context also drifts to -64.8 dBc on the 8192 points after its switch-back measurement
-  (``cal_switch_back``).
 - Corner cases move a converged skew by at most 0.0019 Ts (a tone at an odd multiple of fs/(2K) in the
   large build) and by at most 0.00045 Ts in the small build. In the small build the spurs measured
   after a tone near fs/2, silence and clipping bursts miss -70 dBc (-58.6 to -69.3 dBc), in the large

@@ -75,7 +75,7 @@ module tic_og_loop
   logic                 dual_q;
   logic    [GROUPS-1:0] groups_q;
   logic    [       3:0] offset_shift_q;
-  logic    [       3:0] gain_shift_q;
+  logic    [GROUPS-1:0][3:0] gain_shift_q;
   offset_t [ LANES-1:0] work_offset_q;
   gain_t   [ LANES-1:0] work_gain_q;
   logic    [       2:0] kappa;
@@ -208,7 +208,7 @@ module tic_og_loop
     end
     if (busy_q && count_q == phase_t'(SCALAR_COUNT + 1)) begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
-        norm_shift_q[group] <= lead[group] + 6'(gain_shift_q);
+        norm_shift_q[group] <= lead[group] + 6'(gain_shift_q[group]);
         power_zero_q[group] <= power_avg_q[group] == '0;
       end
     end

@@ -450,7 +450,7 @@ package tic_pkg;
     logic [GROUPS-1:0] groups;
     mode_e             mode;
     logic [3:0]        offset_shift;
-    logic [3:0]        gain_shift;
+    logic [GROUPS-1:0][3:0] gain_shift;  // per group, raised while P fills
   } og_run_t;
 
   // New offsets and gains, stable from edge E + CAL_WRITE - 8 to the next run

@@ -178,6 +178,7 @@ module tic_top
       .window_i     (window),
       .decision_i   (decision),
       .msd_i        (msd_state),
+      .qual_status_i(qual_status),
       .og_i         (og_state),
       .og_result_i  (og_result),
       .ctx_status_i (ctx_status),

@@ -27,15 +27,18 @@ module tic_track_error
 
   localparam int unsigned KAPPA_FRAC = 18;  // kL carries kappa x 2^18
   localparam int unsigned PAIR_W = ACC_W + 1;  // P(c) + P(c - L)
-  localparam int unsigned CHUNK_W = KAPPA_FRAC;  // pair chunks of the kappa product
-  localparam int unsigned CHUNKS = (PAIR_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int unsigned PART_W = DIV_QUO_W + CHUNK_W;
+  localparam int unsigned CHUNK_W = KAPPA_FRAC;  // power chunks of the kappa product
+  localparam int unsigned CHUNKS = (ACC_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned CHUNK_SUM_W = CHUNK_W + 1;
+  localparam int unsigned PART_W = DIV_QUO_W + CHUNK_SUM_W;
   localparam int unsigned SCALED_W = DIV_QUO_W + PAIR_W - KAPPA_FRAC;  // (kL pair) >> 18
   localparam int unsigned LOWER_W = PART_W + 1;  // two lower chunks of the product, >> 18
   localparam int unsigned DEV_W = SCALED_W + 1;  // D_L
   localparam int unsigned DELTA_W = DEV_W + 1;
   localparam int unsigned SLICE_W = 20;  // delta slices of the weight products
   localparam int unsigned SLICES = 3;
+  localparam int unsigned PIECE_W = SLICE_W / 2;  // each slice multiplied in two pieces
+  localparam int unsigned TERMS = 2 * WEIGHTS;  // products of one slice
   localparam int unsigned SLICE_SUM_W = TRACK_COEF_W + SLICE_W + 4;
   localparam int unsigned FULL_W = TRACK_COEF_W + DELTA_W + 3;  // sum of six weighted deltas
   localparam int unsigned WEIGHT_FRAC = 12;
@@ -44,15 +47,18 @@ module tic_track_error
   localparam int unsigned Y_FRAC = 20;
   localparam int unsigned Y_SAT_SHIFT = 5;  // y saturates when a K >= den 2^5
 
-  typedef logic [PAIR_W-1:0] pair_t;
+  typedef logic [CHUNK_W-1:0] chunk_t;
+  typedef logic [CHUNK_SUM_W-1:0] chunk_sum_t;
   typedef logic [PART_W-1:0] part_t;
   typedef logic [SCALED_W-1:0] scaled_t;
   typedef logic [LOWER_W-1:0] lower_t;
   typedef logic [DIV_QUO_W-1:0] kappa_t;
   typedef logic signed [DEV_W-1:0] dev_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef logic signed [TRACK_COEF_W+SLICE_W:0] slice_product_t;
+  typedef logic signed [TRACK_COEF_W+PIECE_W:0] piece_product_t;
+  typedef logic signed [PIECE_W:0] piece_t;
   typedef logic signed [SLICE_SUM_W-1:0] slice_sum_t;
+  typedef slice_sum_t [1:0] carry_save_t;  // sum and carry words
   typedef logic signed [FULL_W-1:0] full_t;
   typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic [ERROR_W-1:0] magnitude_t;
@@ -70,62 +76,62 @@ module tic_track_error
   } channel_t;
 
   // DEVIATION STAGES
-  logic                                        fetch_valid_q;
-  slot_t                                       fetch_slot_q;
-  acc_t           [     LAGS-1:0]              fetch_msd_q;
-  acc_t                                        fetch_power_q;
-  acc_t           [     LAGS-1:0]              earlier_power_q;  // P(c - 1) to P(c - 3)
-  logic                                        pair_valid_q;
-  slot_t                                       pair_slot_q;
-  acc_t           [     LAGS-1:0]              pair_msd_q;
-  pair_t          [     LAGS-1:0]              pair_q;
-  kappa_t         [     LAGS-1:0]              pair_kappa_q;  // kL of the slot's group
-  logic                                        part_valid_q;
-  slot_t                                       part_slot_q;
-  acc_t           [     LAGS-1:0]              part_msd_q;
-  part_t          [     LAGS-1:0][ CHUNKS-1:0] part_q;
-  logic                                        lower_valid_q;
-  slot_t                                       lower_slot_q;
-  acc_t           [     LAGS-1:0]              lower_msd_q;
-  lower_t         [     LAGS-1:0]              lower_q;
-  part_t          [     LAGS-1:0]              upper_q;  // top chunk of the product
-  logic                                        scaled_valid_q;
-  slot_t                                       scaled_slot_q;
-  acc_t           [     LAGS-1:0]              scaled_msd_q;
-  scaled_t        [     LAGS-1:0]              scaled_q;
-  logic                                        window_valid_q;
-  slot_t                                       window_slot_q;
-  dev_t           [     LAGS-1:0][ WINDOW-1:0] window_q;  // newest first
+  logic                                       fetch_valid_q;
+  slot_t                                      fetch_slot_q;
+  acc_t           [     LAGS-1:0]             fetch_msd_q;
+  acc_t                                       fetch_power_q;
+  acc_t           [     LAGS-1:0]             earlier_power_q;  // P(c - 1) to P(c - 3)
+  logic                                       pair_valid_q;
+  slot_t                                      pair_slot_q;
+  acc_t           [     LAGS-1:0]             pair_msd_q;
+  chunk_sum_t     [     LAGS-1:0][CHUNKS-1:0] pair_q;  // chunks of P(c) and P(c - L) added apart
+  kappa_t         [     LAGS-1:0]             pair_kappa_q;  // kL of the slot's group
+  logic                                       part_valid_q;
+  slot_t                                      part_slot_q;
+  acc_t           [     LAGS-1:0]             part_msd_q;
+  part_t          [     LAGS-1:0][CHUNKS-1:0] part_q;
+  logic                                       lower_valid_q;
+  slot_t                                      lower_slot_q;
+  acc_t           [     LAGS-1:0]             lower_msd_q;
+  lower_t         [     LAGS-1:0]             lower_q;
+  part_t          [     LAGS-1:0]             upper_q;  // top chunk of the product
+  logic                                       scaled_valid_q;
+  slot_t                                      scaled_slot_q;
+  acc_t           [     LAGS-1:0]             scaled_msd_q;
+  scaled_t        [     LAGS-1:0]             scaled_q;
+  logic                                       window_valid_q;
+  slot_t                                      window_slot_q;
+  dev_t           [     LAGS-1:0][WINDOW-1:0] window_q;  // newest first
 
   // ERROR STAGES
-  logic                                        delta_valid_q;
-  channel_t                                    delta_slot_q;
-  delta_t         [  WEIGHTS-1:0]              delta_q;
-  logic                                        slice_valid_q;
-  channel_t                                    slice_slot_q;
-  slice_product_t [   SLICES-1:0][WEIGHTS-1:0] slice_q;
-  logic                                        half_valid_q;
-  channel_t                                    half_slot_q;
-  slice_sum_t     [   SLICES-1:0][        1:0] half_q;  // first and last three weights
-  logic                                        sum_valid_q;
-  channel_t                                    sum_slot_q;
-  slice_sum_t     [   SLICES-1:0]              sum_q;
-  logic                                        error_valid_q;
-  channel_t                                    error_slot_q;
-  error_t                                      error_q;
-  logic                                        magnitude_valid_q;
-  channel_t                                    magnitude_slot_q;
-  logic                                        magnitude_negative_q;
-  magnitude_t                                  magnitude_q;
-  logic                                        scaled_e_valid_q;
-  channel_t                                    scaled_e_slot_q;
-  logic                                        scaled_e_negative_q;
-  magnitude_t                                  scaled_e_q;
-  logic                                        op_valid_q;
-  lane_idx_t                                   op_lane_q;
-  logic                                        op_negative_q;
-  logic           [DIV_NUM_W-1:0]              op_num_q;
-  logic           [DIV_DEN_W-1:0]              op_den_q;
+  logic                                       delta_valid_q;
+  channel_t                                   delta_slot_q;
+  delta_t         [  WEIGHTS-1:0]             delta_q;
+  logic                                       slice_valid_q;
+  channel_t                                   slice_slot_q;
+  piece_product_t [   SLICES-1:0][ TERMS-1:0] slice_q;  // low pieces, then high pieces
+  logic                                       compress_valid_q;
+  channel_t                                   compress_slot_q;
+  carry_save_t    [   SLICES-1:0]             compress_q;  // the twelve products of each slice
+  logic                                       sum_valid_q;
+  channel_t                                   sum_slot_q;
+  slice_sum_t     [   SLICES-1:0]             sum_q;
+  logic                                       error_valid_q;
+  channel_t                                   error_slot_q;
+  error_t                                     error_q;
+  logic                                       magnitude_valid_q;
+  channel_t                                   magnitude_slot_q;
+  logic                                       magnitude_negative_q;
+  magnitude_t                                 magnitude_q;
+  logic                                       scaled_e_valid_q;
+  channel_t                                   scaled_e_slot_q;
+  logic                                       scaled_e_negative_q;
+  magnitude_t                                 scaled_e_q;
+  logic                                       op_valid_q;
+  lane_idx_t                                  op_lane_q;
+  logic                                       op_negative_q;
+  logic           [DIV_NUM_W-1:0]             op_num_q;
+  logic           [DIV_DEN_W-1:0]             op_den_q;
 
   // VALID CHAIN
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,7 +144,7 @@ module tic_track_error
       window_valid_q    <= 1'b0;
       delta_valid_q     <= 1'b0;
       slice_valid_q     <= 1'b0;
-      half_valid_q      <= 1'b0;
+      compress_valid_q  <= 1'b0;
       sum_valid_q       <= 1'b0;
       error_valid_q     <= 1'b0;
       magnitude_valid_q <= 1'b0;
@@ -153,8 +159,8 @@ module tic_track_error
       window_valid_q    <= scaled_valid_q;
       delta_valid_q     <= window_valid_q && window_slot_q.emit;
       slice_valid_q     <= delta_valid_q;
-      half_valid_q      <= slice_valid_q;
-      sum_valid_q       <= half_valid_q;
+      compress_valid_q  <= slice_valid_q;
+      sum_valid_q       <= compress_valid_q;
       error_valid_q     <= sum_valid_q;
       magnitude_valid_q <= error_valid_q;
       scaled_e_valid_q  <= magnitude_valid_q;
@@ -172,6 +178,12 @@ module tic_track_error
   // POWER PAIRS
   // The stream visits the channels of a group in ring order, so the powers of the three slots before
   // are P(c - 1), P(c - 2) and P(c - 3). The first slots of each group only fill this line.
+  // The pair is kept as chunk sums without the carries between them, which the kappa products take
+  // in their own weights, so no 49-bit carry chain is needed ahead of the multipliers.
+  function automatic chunk_t power_chunk(acc_t power, int unsigned chunk);
+    return chunk_t'(power >> (chunk * CHUNK_W));
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
       earlier_power_q <= {earlier_power_q[LAGS-2:0], fetch_power_q};
@@ -180,21 +192,23 @@ module tic_track_error
     pair_msd_q   <= fetch_msd_q;
     pair_kappa_q <= kappa_i[fetch_slot_q.group];
     for (int unsigned lag = 0; lag < LAGS; lag++) begin
-      pair_q[lag] <= pair_t'(fetch_power_q) + pair_t'(earlier_power_q[lag]);
+      for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
+        pair_q[lag][chunk] <= chunk_sum_t'(power_chunk(fetch_power_q, chunk)) +
+            chunk_sum_t'(power_chunk(earlier_power_q[lag], chunk));
+      end
     end
   end
 
   // KAPPA PRODUCTS
-  // kL (P(c) + P(c - L)) is 26 x 49 bits, taken as three 26 x 18 products and summed over two stages.
-  // The chunks are as wide as the shift that follows, so only the lowest product reaches below it and
-  // its low bits drop exactly.
+  // kL (P(c) + P(c - L)) is taken as three 26 x 19 products of the chunk sums and summed over two
+  // stages. The chunks are as wide as the shift that follows, so only the lowest product reaches below
+  // it and its low bits drop exactly.
   always_ff @(posedge clk_i) begin
     part_slot_q <= pair_slot_q;
     part_msd_q  <= pair_msd_q;
     for (int unsigned lag = 0; lag < LAGS; lag++) begin
       for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-        part_q[lag][chunk] <= part_t'(pair_kappa_q[lag]) *
-            part_t'(CHUNK_W'(pair_q[lag] >> (chunk * CHUNK_W)));
+        part_q[lag][chunk] <= part_t'(pair_kappa_q[lag]) * part_t'(pair_q[lag][chunk]);
       end
     end
   end
@@ -239,33 +253,69 @@ module tic_track_error
     end
   end
 
+  // WEIGHT PRODUCTS
+  // Every slice of a delta is multiplied in two pieces of 10 bits, so that each product is a 16 x 11
+  // multiply. Only the top piece of the top slice is signed.
+  function automatic piece_t delta_piece(delta_t delta, int unsigned s, int unsigned piece);
+    int unsigned low = s * SLICE_W + piece * PIECE_W;
+    if (s == SLICES - 1 && piece == 1) begin
+      return piece_t'(delta >>> low);
+    end
+    return {1'b0, PIECE_W'(delta >> low)};
+  endfunction
+
   always_ff @(posedge clk_i) begin
     slice_slot_q <= delta_slot_q;
-    for (int unsigned i = 0; i < WEIGHTS; i++) begin
-      for (int unsigned s = 0; s < SLICES - 1; s++) begin
-        slice_q[s][i] <= slice_product_t'(weight_i[i]) *
-            slice_product_t'({1'b0, SLICE_W'(delta_q[i] >>> (s * SLICE_W))});
-      end
-      slice_q[SLICES-1][i] <= slice_product_t'(weight_i[i]) * slice_product_t'($signed(
-          delta_q[i][DELTA_W-1:(SLICES-1)*SLICE_W]
-      ));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    half_slot_q <= slice_slot_q;
     for (int unsigned s = 0; s < SLICES; s++) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        half_q[s][h] <= slice_sum_t'(slice_q[s][3*h]) + slice_sum_t'(slice_q[s][3*h+1]) +
-            slice_sum_t'(slice_q[s][3*h+2]);
+      for (int unsigned piece = 0; piece < 2; piece++) begin
+        for (int unsigned i = 0; i < WEIGHTS; i++) begin
+          slice_q[s][piece*WEIGHTS+i] <= piece_product_t'(weight_i[i]) *
+              piece_product_t'(delta_piece(delta_q[i], s, piece));
+        end
       end
     end
   end
 
+  // WEIGHTED SUM
+  // The twelve products of a slice are reduced to a sum and a carry word by five levels of full adders
+  // without carry propagation, and the one carry-propagate add follows in the next stage. Both words
+  // wrap at the slice sum width, which holds the exact sum.
+  function automatic carry_save_t compress(slice_sum_t first, slice_sum_t second,
+                                           slice_sum_t third);
+    carry_save_t words;
+    words[0] = first ^ second ^ third;
+    words[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return words;
+  endfunction
+
   always_ff @(posedge clk_i) begin
-    sum_slot_q <= half_slot_q;
+    compress_slot_q <= slice_slot_q;
     for (int unsigned s = 0; s < SLICES; s++) begin
-      sum_q[s] <= half_q[s][0] + half_q[s][1];
+      slice_sum_t [TERMS-1:0] term;
+      carry_save_t [3:0] first;
+      carry_save_t [1:0] second;
+      carry_save_t [1:0] third;
+      carry_save_t fourth;
+      for (int unsigned i = 0; i < WEIGHTS; i++) begin
+        term[i]         = slice_sum_t'(slice_q[s][i]);
+        term[WEIGHTS+i] = slice_sum_t'(slice_q[s][WEIGHTS+i]) <<< PIECE_W;
+      end
+      for (int unsigned k = 0; k < 4; k++) begin
+        first[k] = compress(term[3*k], term[3*k+1], term[3*k+2]);
+      end
+      second[0] = compress(first[0][0], first[0][1], first[1][0]);
+      second[1] = compress(first[1][1], first[2][0], first[2][1]);
+      third[0]  = compress(second[0][0], second[0][1], second[1][0]);
+      third[1]  = compress(second[1][1], first[3][0], first[3][1]);
+      fourth    = compress(third[0][0], third[0][1], third[1][0]);
+      compress_q[s] <= compress(fourth[0], fourth[1], third[1][1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_slot_q <= compress_slot_q;
+    for (int unsigned s = 0; s < SLICES; s++) begin
+      sum_q[s] <= compress_q[s][0] + compress_q[s][1];
     end
   end
 

@@ -1536,6 +1536,7 @@ package tic_model_pkg;
       int k_size = k_of(w.mode);
       bit present = w.gen == gen;
       bit run = w.cfg.enable && !freeze && present;
+      int gain_shift;
       decisions++;
       last_decision = w;
       for (int g = 0; g < groups_of(w.mode); g++) begin
@@ -1585,8 +1586,13 @@ package tic_model_pkg;
       for (int g = 0; g < groups_of(w.mode); g++) begin
         w.loops_ran[g] = w.passed[g] && run && com_valid[g];
         if (w.loops_ran[g]) begin
+          // raised by the shortfall of the P fill after a restart, BETA_K - w - floor(log2(QUAL_COUNT))
+          int shortfall = w.cfg.beta_k - w.cfg.window_log2;
+          for (int b = 1; b < 16; b++) if (qual_count[g] >= (1 << b)) shortfall--;
+          gain_shift = w.cfg.gain_shift + (shortfall > 0 ? shortfall : 0);
+          if (gain_shift > 15) gain_shift = 15;
           loop_runs++;
-          offset_gain_loops(w, g);
+          offset_gain_loops(w, g, gain_shift);
         end
       end
       if (!w.cfg.enable || freeze) return;
@@ -1624,7 +1630,7 @@ package tic_model_pkg;
     endfunction
 
     // Offset and gain loops of one group, written back from E + 160
-    function void offset_gain_loops(tic_window w, int g);
+    function void offset_gain_loops(tic_window w, int g, int gain_shift);
       int k_size = k_of(w.mode);
       int kappa = $clog2(k_size);
       longint sum_a = 0;
@@ -1648,7 +1654,7 @@ package tic_model_pkg;
         lead = i;
         break;
       end
-      h = lead + w.cfg.gain_shift - 33;
+      h = lead + gain_shift - 33;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
         longint deviation = com_a[l] - (sum_a >>> kappa);

@@ -1167,6 +1167,7 @@ class tic_test_cal_experiment1 extends tic_target_test;
     longint gain_sum = 0;
     longint power_mean;
     int lead;
+    int ramp;
     int shift;
     offset_next.delete();
     gain_next.delete();
@@ -1178,7 +1179,12 @@ class tic_test_cal_experiment1 extends tic_target_test;
     end
     power_mean = power_sum >> $clog2(channels);
     lead = cal_leading_one(power_mean);
-    shift = lead + gain_shift - 33;
+
+    // gain shift raised by the group's shortfall while P fills
+    ramp = beta_k - est_window;
+    for (int count = record.qual_count[g]; count > 1; count = count / 2) ramp--;
+    if (ramp < 0) ramp = 0;
+    shift = lead + ((gain_shift + ramp > 15) ? 15 : gain_shift + ramp) - 33;
     for (int c = 0; c < channels; c++) begin
       longint error = record.mean[g*channels+c] - (mean_sum >>> $clog2(channels));
       longint delta = (error >>> offset_shift) - (offset_sum <<< (12 - $clog2(channels)));

@@ -219,7 +219,7 @@ module tic_offgain_tb;
           gain_new = big_t'(w[lane].gain);
         end else begin
           f = big_t'(s.power[lane]) - power_mean;
-          h = lambda + int'(r.gain_shift) - 33;
+          h = lambda + int'(r.gain_shift[group]) - 33;
           q = h >= 0 ? f >>> h : f * (big_t'(1) << -h);
           gain_delta = -q - sum_g * (big_t'(1) << (12 - kappa));
           if (count && (gain_delta > (big_t'(1) << 33) || gain_delta < -(big_t'(1) << 33)))
@@ -294,7 +294,7 @@ module tic_offgain_tb;
     r.mode         = mode;
     r.groups       = 2'($urandom);
     r.offset_shift = 4'($urandom);
-    r.gain_shift   = 4'($urandom);
+    for (int g = 0; g < GROUPS; g++) r.gain_shift[g] = 4'($urandom);
     return r;
   endfunction
 
@@ -341,7 +341,7 @@ module tic_offgain_tb;
         3: begin
           // every clamp: large deviations against rails
           w = random_work(1);
-          r.gain_shift = 4'($urandom % 3);
+          for (int g = 0; g < GROUPS; g++) r.gain_shift[g] = 4'($urandom % 3);
           foreach (s.power[lane]) begin
             s.power[lane] = $urandom % 3 == 0 ? '0 : acc_t'({$urandom, $urandom} >> 20);
             s.mean[lane]  = acc_signed_t'($signed({$urandom, $urandom}) >>> 20);
@@ -353,7 +353,7 @@ module tic_offgain_tb;
         end
         5: begin
           // Pm of 1, the largest left shift, and the largest Pm, the largest right shift
-          r.gain_shift = index % 2 == 1 ? 4'd0 : 4'd15;
+          r.gain_shift = {GROUPS{index % 2 == 1 ? 4'd0 : 4'd15}};
           foreach (s.power[lane]) begin
             int unsigned tiny = $urandom % 3;
             int unsigned below = $urandom % 1000;

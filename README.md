@@ -105,10 +105,10 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Frames flagged by a mode switch | at most 8 | S + 3, at most 8 with S = 5 | `make test` (mode_context) |
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
-| Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05806, 0.05802, 0.02912 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
+| Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
 | Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | small build met in 40 of 40 runs (worst -71.6 dBc single, -71.3 dBc dual); large build met in 33 of 40 (single worst -59.0, dual worst -59.9 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue for the large build) |
 | Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0020 to 0.0124 Ts (K = 4), 0.0060 (K = 8), 0.0038 to 0.0063 (K = 16), 0.0198 Ts (K = 32) | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
-| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -77.0 to -82.0 dBc in every case but one; small dual-input mode after a calibration reset -66.4 dBc | `make test` (cal_switch_back, cal_midway, known issue) |
+| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -73.5 to -82.0 dBc in every case, and -79.5 to -81.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
 | Skew moved by corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | within the spur target | at most 0.00045 Ts (small), 0.0019 Ts (large); spurs after several corners miss | `make test` (cal_corners_single, cal_corners_dual, known issue) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00028 to 0.00032 Ts at TRACK_FLOOR 6, -71.0 to -80 dBc; every count and coefficient held | `make test` (track_drift_single, track_drift_dual) |
