@@ -9,8 +9,8 @@ Targets missed
 ==============
 
 - Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings: every
-  small-build run meets it (worst -71.6 dBc single, -71.3 dBc dual), and the large build misses in 7 of
-  40 runs: single seeds 5, 10, 13 and 18 (-70.0, -59.0, -67.1, -63.5 dBc) and dual seeds 8, 10 and 20
+  small-build run meets it (worst -71.5 dBc single, -70.9 dBc dual), and the large build misses in 7 of
+  40 runs: single seeds 5, 10, 13 and 18 (-69.6, -59.0, -67.1, -63.5 dBc) and dual seeds 8, 10 and 20
   (-69.4, -59.9, -60.1 dBc) (``cal_spurs_single``, ``cal_spurs_dual``). Every test tone sits on a bin of
   the 8192-point FFT, so at K = 32 it has a whole number of cycles per window in every channel. The
   recursive mean and power estimators are then read at the same tone phase at every decision, and their
@@ -32,8 +32,8 @@ Targets missed
   multiple of fs/(2K) fail the variance-spread check in every window and are never calibrated (large
   dual seeds 10 and 20 at K = 16).
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames: missed. Sampling error left 0.0020 and
-  0.0124 Ts (K = 4, two groups), 0.0060 Ts (K = 8), 0.0038 and 0.0063 Ts (K = 16), 0.0198 Ts (K = 32);
-  the block's own estimates 0.0039 to 0.0202 Ts (``cal_rmse_single``, ``cal_rmse_dual``). On this input
+  0.0124 Ts (K = 4, two groups), 0.0051 Ts (K = 8), 0.0056 and 0.0064 Ts (K = 16), 0.0126 Ts (K = 32);
+  the block's own estimates 0.0039 to 0.0135 Ts (``cal_rmse_single``, ``cal_rmse_dual``). On this input
   every tracker update moves d past TRIM_THRESHOLD, the event's landing clears C, and the next update
   waits 2^(BETA_K + 2) eligible slots, so only a few updates run in 2^17 frames. The theory model misses
   the target as well at K = 8 (best 0.00203 Ts), K = 16 (0.0023) and K = 32 (0.0028) (``make theory``).
@@ -51,20 +51,22 @@ Targets missed
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build has 581,406 cells
-  and a worst slack of -52.5 ps (total -912.4 ps). The failing paths start at the shift selects of the
-  accumulators in tic_msd_est (-52.5 ps) and tic_og_est (-41.2 ps), one register per group after
-  synthesis merged the per-lane copies, buffered 17 deep. Each accumulator now has its own kept copy of
-  its select. tic_msd alone then meets with 246.5 ps to spare at the small size (``make synth-small
-  TOP=tic_msd``), and the top has not been re-synthesized since. The error unit of tic_track misses by
-  29 ps. tic_trim alone now meets with 264.5 ps to spare at the small size and 182.1 ps at the large
-  size, its selects driven by its own copies of the running mode. Its tracking check now starts at
-  tic_ctx's working set after the slot, a path between units that only the top's synthesis times. The running-mode net that
-  failed by 556.9 ps before now has a register copy per consumer and meets with 189 ps to spare. The
+- Timing at 2.35 ns (``make synth``, slow corner, before placement). The small build has 579,531
+  cells and a worst slack of -137.1 ps (total -9,141 ps, 229 endpoints), measured before the last
+  change of tic_track's error unit and of tic_trim. The failing paths are the accumulator loops of
+  tic_og_est (-137.1 ps, 97 endpoints) and tic_msd_acc (-99.9 ps, 78 endpoints): a shift select, the
+  compression of the update and a 48-bit carry chain of about 1.9 ns back into the register. tic_msd
+  alone meets with 246.5 ps to spare, so the flat top maps those adders worse than the unit run, and the
+  loop needs a split carry or hierarchical synthesis, neither tried yet. Also failing in the top were
+  tic_trim's step registers from tic_ctx's mode copies (-40.9 ps, since given local copies; tic_trim
+  alone now meets by 264.5 ps small and 182.1 ps large), tic_qual's variance sum from its mode flag
+  (-37.4 ps), tic_track's power pair add (-28.9 ps, since removed: tic_track alone meets by 324.6 ps
+  small and 372.7 ps large) and tic_og_loop (-1.6 ps). tic_trim's tracking check now starts at
+  tic_ctx's working set after the slot, a path between units that only the top's synthesis times. The
   whole large build did not finish synthesis in 75 minutes. Of its units tic_qual, tic_csr, tic_out,
-  tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_div and tic_sqrt meet 2.35 ns, tic_trim
-  missed by 5.9 ps before its last change, and tic_msd, tic_offgain and tic_calseq were not timed at the
-  large size.
+  tic_ingest, tic_ctx, tic_fdcorr, tic_solve, tic_track, tic_trim, tic_calseq (88.3 ps, port to port),
+  tic_div and tic_sqrt meet 2.35 ns, and tic_msd (synthesis stopped after 47 minutes) and tic_offgain
+  were not timed at the large size.
 
 Failing tests
 =============

@@ -106,14 +106,14 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | small build met in 40 of 40 runs (worst -71.6 dBc single, -71.3 dBc dual); large build met in 33 of 40 (single worst -59.0, dual worst -59.9 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue for the large build) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0020 to 0.0124 Ts (K = 4), 0.0060 (K = 8), 0.0038 to 0.0063 (K = 16), 0.0198 Ts (K = 32) | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | small build met in 40 of 40 runs (worst -71.5 dBc single, -70.9 dBc dual); large build met in 33 of 40 (single worst -59.0, dual worst -59.9 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue for the large build) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0020 to 0.0124 Ts (K = 4), 0.0051 (K = 8), 0.0056 to 0.0064 (K = 16), 0.0126 Ts (K = 32) | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -73.5 to -82.0 dBc in every case, and -79.5 to -81.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
 | Skew moved by corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | within the spur target | at most 0.00045 Ts (small), 0.0019 Ts (large); spurs after several corners miss | `make test` (cal_corners_single, cal_corners_dual, known issue) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00028 to 0.00032 Ts at TRACK_FLOOR 6, -71.0 to -80 dBc; every count and coefficient held | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 581,406 cells, worst -52.5 ps (a shift select of the MSD accumulators, since given a copy per accumulator and not re-run at the top), total -912.4 ps; large build not finished, ten of its units met | `make synth` (known issue) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 579,531 cells, worst -137.1 ps (the accumulator loops of the mean, power and MSD estimators), total -9,141 ps; large build not finished, twelve of its units met | `make synth` (known issue) |
 | RTL line and branch coverage | 90% | 99.6% of lines, 99.0% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
