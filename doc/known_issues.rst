@@ -11,7 +11,7 @@ Targets missed
 - Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings: every
   small-build run meets it (worst -71.5 dBc single, -70.9 dBc dual), and the large build misses in 7 of
   40 runs: single seeds 5, 10, 13 and 18 (-69.6, -59.0, -67.1, -63.5 dBc) and dual seeds 8, 10 and 20
-  (-69.4, -59.9, -60.1 dBc) (``cal_spurs_single``, ``cal_spurs_dual``). Every test tone sits on a bin of
+  (-69.4, -59.9, -59.9 dBc) (``cal_spurs_single``, ``cal_spurs_dual``). Every test tone sits on a bin of
   the 8192-point FFT, so at K = 32 it has a whole number of cycles per window in every channel. The
   recursive mean and power estimators are then read at the same tone phase at every decision, and their
   ripple stays in the offsets and gains as a fixed spatial error that no loop gain removes. Running the
