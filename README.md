@@ -114,7 +114,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00028 to 0.00032 Ts at TRACK_FLOOR 6, -71.0 to -80 dBc; every count and coefficient held | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 579,531 cells, worst -137.1 ps (the accumulator loops of the mean, power and MSD estimators), total -9,141 ps; large build not finished, twelve of its units met | `make synth` (known issue) |
-| RTL line and branch coverage | 90% | 99.6% of lines, 99.0% of branches, every testbench cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
