@@ -116,8 +116,7 @@ module tic_calseq
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
-  logic [GROUPS-1:0][4:0] fill_shift;
-  logic [GROUPS-1:0][5:0] ramp_gain_shift;
+  logic [GROUPS-1:0][3:0] gain_shift;
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -152,19 +151,23 @@ module tic_calseq
     return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
   endfunction
 
-  // max(0, BETA_K - w - floor(log2(count))) for a count of qualified windows since the restart
-  function automatic logic [4:0] fill_shift_of(input count_t count, input logic [4:0] beta_k,
-                                               input logic [4:0] window_log2);
+  // GAIN_SHIFT raised by max(0, BETA_K - w - floor(log2(count))) while P fills, at most 15, for a
+  // count of qualified windows since the restart
+  function automatic logic [3:0] ramp_gain_shift(input count_t count, input logic [3:0] base,
+                                                 input logic [4:0] beta_k,
+                                                 input logic [4:0] window_log2);
     logic [5:0] lead;
     logic [5:0] span;
+    logic [5:0] shift;
     lead = '0;
     for (int b = 1; b < COUNT_W; b++) begin
       if (count[b]) begin
         lead = 6'(b);
       end
     end
-    span = (beta_k > window_log2) ? {1'b0, beta_k - window_log2} : '0;
-    return (span > lead) ? 5'(span - lead) : '0;
+    span  = (beta_k > window_log2) ? {1'b0, beta_k - window_log2} : '0;
+    shift = {2'b00, base} + ((span > lead) ? span - lead : '0);
+    return (shift > 6'd15) ? 4'd15 : shift[3:0];
   endfunction
 
   // SCHEDULE COUNTER
@@ -217,17 +220,12 @@ module tic_calseq
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
                                                           5'd17 : cfg.beta_k + 5'd2));
       track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
-      fill_shift[g] = fill_shift_of(qual_status_i.count[g], cfg.beta_k, cfg.window_log2);
-    end
-  end
 
-  // GAIN LOOP RAMP
-  // P fills from zero after a restart, and the gain loop divides by the group's own P, so its gain
-  // is full from the first window while P still carries a few hundred slots of a tone's ripple. The
-  // gain shift of a group is raised by its fill shortfall to avoid that.
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      ramp_gain_shift[g] = {2'b00, cfg.gain_shift} + {1'b0, fill_shift[g]};
+      // P fills from zero after a restart, and the gain loop divides by the group's own P, so its
+      // gain would be full from the first window while P still carries a few hundred slots of a
+      // tone's ripple. The shift is raised by the fill shortfall to avoid that.
+      gain_shift[g] =
+          ramp_gain_shift(qual_status_i.count[g], cfg.gain_shift, cfg.beta_k, cfg.window_log2);
     end
   end
 
@@ -264,9 +262,7 @@ module tic_calseq
     og_run_o.groups       = loops_d;
     og_run_o.mode         = mode;
     og_run_o.offset_shift = cfg.offset_shift;
-    for (int g = 0; g < GROUPS; g++) begin
-      og_run_o.gain_shift[g] = (ramp_gain_shift[g] > 6'd15) ? 4'd15 : ramp_gain_shift[g][3:0];
-    end
+    og_run_o.gain_shift   = gain_shift;
 
     solve_req             = '0;
     solve_req.start       = at_read && solve_d != '0;

@@ -70,19 +70,19 @@ module tic_og_loop
   endfunction
 
   // CONTROL
-  logic                 busy_q;
-  phase_t               count_q;
-  logic                 dual_q;
-  logic    [GROUPS-1:0] groups_q;
-  logic    [       3:0] offset_shift_q;
+  logic                      busy_q;
+  phase_t                    count_q;
+  logic                      dual_q;
+  logic    [GROUPS-1:0]      groups_q;
+  logic    [       3:0]      offset_shift_q;
   logic    [GROUPS-1:0][3:0] gain_shift_q;
-  offset_t [ LANES-1:0] work_offset_q;
-  gain_t   [ LANES-1:0] work_gain_q;
-  logic    [       2:0] kappa;
-  logic    [       3:0] leak_shift;
-  logic                 sum_issue;
-  logic                 lane_issue;
-  logic    [LANE_W-1:0] lane_index;
+  offset_t [ LANES-1:0]      work_offset_q;
+  gain_t   [ LANES-1:0]      work_gain_q;
+  logic    [       2:0]      kappa;
+  logic    [       3:0]      leak_shift;
+  logic                      sum_issue;
+  logic                      lane_issue;
+  logic    [LANE_W-1:0]      lane_index;
 
   assign kappa = dual_q ? 3'(LANE_W - 1) : 3'(LANE_W);
   assign leak_shift = 4'(LEAK_LOG2) - 4'(kappa);

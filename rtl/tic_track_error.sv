@@ -258,10 +258,7 @@ module tic_track_error
   // multiply. Only the top piece of the top slice is signed.
   function automatic piece_t delta_piece(delta_t delta, int unsigned s, int unsigned piece);
     int unsigned low = s * SLICE_W + piece * PIECE_W;
-    if (s == SLICES - 1 && piece == 1) begin
-      return piece_t'(delta >>> low);
-    end
-    return {1'b0, PIECE_W'(delta >> low)};
+    return (s == SLICES - 1 && piece == 1) ? piece_t'(delta >>> low) : {1'b0, PIECE_W'(delta >> low)};
   endfunction
 
   always_ff @(posedge clk_i) begin
