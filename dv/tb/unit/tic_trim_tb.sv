@@ -1013,17 +1013,7 @@ module tic_trim_tb;
     force_switch = 1;
     cycle_body(0);
     @(negedge clk);
-    move_req = 0;
-    step_write = 0;
-    learn = 0;
-    cal_request = 0;
-    req_acquire = 0;
-    req_track = 1;
-    req_groups = 2'b11;
-    req_gen = gen_now;
-    req_enable = 1;
-    req_ref = 0;
-    req_threshold = 3146;
+    drive_track_request(2'b11);
     check(plan_now.switch_take, "directed case: no switch on the request slot");
     cycle_body(0);
     req_track = 0;
@@ -1054,20 +1044,25 @@ module tic_trim_tb;
     learn = 0;
   endtask
 
-  task automatic req_track_now();
-    @(negedge clk);
+  // A tracking request of the present generation and nothing else in this cycle
+  task automatic drive_track_request(input logic [1:0] groups);
     move_req = 0;
     step_write = 0;
     learn = 0;
     cal_request = 0;
     req_acquire = 0;
     req_track = 1;
-    freeze = 0;
-    req_groups = 2'b01;
+    req_groups = groups;
     req_gen = gen_now;
     req_enable = 1;
     req_ref = 0;
     req_threshold = 3146;
+  endtask
+
+  task automatic req_track_now();
+    @(negedge clk);
+    drive_track_request(2'b01);
+    freeze = 0;
     cycle_body(0);
     check(count_track > 0, "learning run: tracking request not accepted");
     req_track = 0;
