@@ -487,7 +487,8 @@ running, so release resumes without windup.
 Writing 1 to ``CTRL.CAL_RESET`` requests a calibration reset. It cancels any busy event and is taken at
 the first slot n, from the slot after the request on, with free(n) of at least 2. On slot n the running
 mode's working set is cleared to zero, its learned steps return to 2097, its codes return to 64 and are
-strobed (strobe slot n), and the estimators' live and committed state is cleared and marked invalid. A
+strobed (strobe slot n), its offset and gain loop counts and fractions are cleared, and the
+estimators' live and committed state is cleared and marked invalid. A
 landing commit of the cleared set is tagged on slot n + 1 + S. Slots n to n + 1 + S are unsettled and
 flagged, so no unflagged frame combines reset codes with old coefficients. From the slot it is taken
 until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``, no deferrable
@@ -689,41 +690,73 @@ Offset and gain loops
 ---------------------
 
 The loops of group g run on a window that qualifies for g, when the window's ENABLE is set, FREEZE is
-0 before edge E + 48, the committed state is valid and the window's generation is the present one. They
-use the committed A and P after the decision and the working set o, g of the running mode as it stands
-after edge E + 48 (the read point). rne16 rounds x / 2^16 to the nearest integer, ties to even, so the
-updates carry no bias.
+0 before edge E + 48, the window's generation is the present one and the group took at least one
+eligible slot in the window. They read the group's window sums and the working set o, g of the
+running mode as it stands after edge E + 48 (the read point).
+
+The window sums are kept in tic_offgain beside the recursive estimators. Over the eligible slots of
+its group in the window, each channel sums
 
 .. code-block:: text
 
-   e(c)  = A(c) - ((sum_c A(c)) >>> kappa)
-   do(c) = (e(c) >>> OFFSET_SHIFT) - ((sum_c o(c)) << (12 - kappa))
-   o'(c) = clamp(o(c) + rne16(do(c)), -2048, 2047)
+   N     = eligible slots of the group                       17-bit unsigned
+   W1(c) = sum z_c                                           33-bit signed
+   W2(c) = sum q(c)                                          47-bit unsigned
 
-   Pm    = (sum_c P(c)) >> kappa,   lambda = position of the leading one of Pm
-   f(c)  = P(c) - Pm,               h = lambda + gs - 33
-   q(c)  = f(c) >>> h  when h >= 0,  f(c) << -h  otherwise
-   dg(c) = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
-   g'(c) = clamp(g(c) + rne16(dg(c)), -32768, 32767)
-
-The offset loop drives every channel's mean to the group mean and the gain loop every channel's power
-to the group mean power, with the inverse of the mean power taken as a power of two. The second term of
-each update is the common-mode leakage, 2^-4 of the group mean of o or g per window, so the group means
-stay at zero. When Pm is zero the gains are left as they are. OFFSET_SHIFT and GAIN_SHIFT come from
-``OG_GAIN``.
-
-The gain shift gs of a group ramps down to GAIN_SHIFT while P fills after a hardware reset or a
-restart:
+The sums start at zero on the first slot of every window (Windows), so a restart also empties them,
+and the decision at edge E + 48 reads them after slot E and before slot E + 1, so they cover exactly
+slots S to E. Every eligible slot counts, with or without clips in other groups. They are scaled to
+the format of A and P with nu = bitlen(N - 1), the exponent of N rounded up:
 
 .. code-block:: text
 
-   gs = min(15, GAIN_SHIFT + max(0, BETA_K - w - floor(log2(n))))
+   M1(c) = W1(c) << (16 - nu)          M2(c) = W2(c) << (16 - nu)
 
-n is the group's ``QUAL_COUNT`` after this decision, and BETA_K and w are those of the window. The
-offset loop needs no ramp, because A(c) - mean A grows with the fill of A. The gain loop divides by Pm,
-which cancels the fill, so without the ramp it would run at full gain from the first window on, while P
-holds a few hundred slots and a tone's ripple in it is several times its settled size. That ripple
-would be written into the gains and appear as image spurs.
+M1 and M2 are 2^16 times the window means of z and q when N is a power of two, as in a full window,
+and otherwise between one half and one times them.
+
+Each group of each mode's context has a loop count n, the number of windows on which its loops ran
+since the last hardware reset or calibration reset of that mode, saturating at 65535. A mode switch
+keeps it, so a mode switched back to resumes its own schedule, and it holds while the loops do not
+run. With l = bitlen(n + 1) - 1 and n as it stands before this window's run, the loop gains are
+
+.. code-block:: text
+
+   so = OFFSET_SHIFT + min(l, OG_RAMP)
+   gs = GAIN_SHIFT + min(l, OG_RAMP)
+
+so each loop gain halves every time the count doubles, until OG_RAMP halvings. Early on the loops
+average the window means, which lets the ripple of a tone fall as one over the number of slots
+averaged, and at the end of the ramp they still follow drift. Each channel keeps 16 fraction bits of
+its offset and of its gain in each mode's context, because the late steps are far below one LSB.
+
+.. code-block:: text
+
+   e(c)   = M1(c) - ((sum_c M1(c)) >>> kappa)
+   do(c)  = (e(c) >>> so) - ((sum_c o(c)) << (12 - kappa))
+   X(c)   = clamp(o(c) 2^16 + fo(c) + do(c), -2048 x 2^16, 2047 x 2^16)
+   o'(c)  = (X(c) + 2^15) >>> 16,      fo'(c) = X(c) - o'(c) 2^16
+
+   Pm     = (sum_c M2(c)) >> kappa,    lambda = position of the leading one of Pm
+   f(c)   = M2(c) - Pm,                h = lambda + gs - 33
+   q(c)   = f(c) >>> h  when h >= 0,   f(c) << -h  otherwise
+   dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
+   Y(c)   = clamp(g(c) 2^16 + fg(c) + dg(c), -32768 x 2^16, 32767 x 2^16)
+   g'(c)  = (Y(c) + 2^15) >>> 16,      fg'(c) = Y(c) - g'(c) 2^16
+
+fo and fg are 16-bit signed. The written values are rounded to nearest and the fraction keeps the
+remainder, so no rounding bias builds up. The offset loop drives every channel's mean to the group mean
+and the gain loop every channel's power to the group mean power, with the inverse of the mean power
+taken as a power of two. The second term of each update is the common-mode leakage, 2^-4 of the group
+mean of o or g per window, so the group means stay at zero. When Pm is zero the gains and their
+fractions are left as they are. The fractions are kept when o' and g' are presented to the write port,
+even if the port then drops the write, and a calibration reset of the mode clears them.
+
+An update reaches the output about 3M + 170 slots after the end of its window, so in the large build
+with W = 256 the next window is measured entirely with the old values and the loop sees one window of
+delay. The offset loop gain is at most 2^-so and the power loop gain below 2^(1 - gs), so both stay
+below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
+with one window of delay stable.
 
 Calibration sequence
 --------------------
@@ -749,11 +782,13 @@ running.
   with a clear.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
   recursive mode. The tracker runs on a window that qualifies with a committed count of at least
-  2^min(k + 2, 17), so the recursion has settled.
+  2^min(k + 2, 17), so the recursion has settled. The landing of a tracking event does not clear C.
+  It moves one code and lands its compensation on the same frame, so the corrected output's sampling
+  instants move only by the step error, which the tracker then removes like any other skew.
 
 The clear that starts a pass from SETTLE, or repeats a pass, applies to the first window whose first
 slot S reaches the tap after the decision edge (edge S + 16), which is the window after the next one.
-The landing on slot L of every automatic event clears C of its groups, applied to the first window whose
+The landing on slot L of every acquisition event clears C of its groups, applied to the first window whose
 first slot is L or later. A landing on a slot after window start S is not covered by the clear at S,
 even where the estimators take slot S after the landing (slot S + 49 and later). From the decision
 that starts or repeats a pass, and from an acquisition landing, neither the solver nor the tracker runs on the group until that clear has reached the
@@ -1169,7 +1204,7 @@ edge S + 16 of its first slot (see Windows).
    * - 0x1034
      - ``OG_GAIN``
      - RW
-     - [3:0] OFFSET_SHIFT (3), [11:8] GAIN_SHIFT (3).
+     - [3:0] OFFSET_SHIFT, 1 to 15 (1). [11:8] GAIN_SHIFT, 1 to 15 (1). [19:16] OG_RAMP, 0 to 15 (9).
    * - 0x1038
      - ``ACQ_PASSES``
      - RW
@@ -1196,6 +1231,10 @@ edge S + 16 of its first slot (see Windows).
      - [1:0] state of group 0 (0 SETTLE, 1 ACQUIRE, 2 TRACK), [3:2] of group 1, [7:4] passes done by
        group 0, [11:8] by group 1, [13:12] committed-valid per group, [31:16] solver clamps, saturating.
        Running mode (SETTLE, 0).
+   * - 0x1050
+     - ``OG_COUNT``
+     - RO
+     - [15:0] offset and gain loop count n of group 0, [31:16] of group 1, running mode (0).
    * - 0x1100
      - ``SNAPSHOT``
      - RW
