@@ -1,0 +1,22 @@
+# Layout of one unit or build with the stock flow, on top of the synthesis settings.
+include $(TIC_ROOT)/syn/config.mk
+
+# FLOORPLAN
+# A block with RAM macros gets a fixed square die of TIC_DIE_SIZE um, because a die sized by
+# utilization alone is narrower than the macros. Without it the die follows the utilization.
+ifneq ($(TIC_DIE_SIZE),)
+export DIE_AREA = 0 0 $(TIC_DIE_SIZE) $(TIC_DIE_SIZE)
+export CORE_AREA = 5 5 $(shell expr $(TIC_DIE_SIZE) - 5) $(shell expr $(TIC_DIE_SIZE) - 5)
+else
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+endif
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 4 4
+
+# TIMING REPAIR
+# Hold is repaired at the fast corner with a margin, because the clock tree is built at typical
+# wire loads and the fast corner sees the shortest data paths.
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
