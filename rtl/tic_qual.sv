@@ -210,7 +210,7 @@ module tic_qual
   logic [            1:0][   SQUARE_W-1:0] lane_diff_q;
   var_t [            1:0]                  lane_var_q;
   logic [            1:0][   SQUARE_W-1:0] lane_var_wide;
-  logic                                    pair_group;
+  logic                                    pair_group_q;
   sv_t  [     GROUPS-1:0]                  sv_q;
   var_t [     GROUPS-1:0]                  max_var_q;
   var_t [     GROUPS-1:0]                  min_var_q;
@@ -281,17 +281,27 @@ module tic_qual
   end
 
   // Group sums
-  assign pair_group = dual_q && pass_pair_q[PASS_STAGES-2][PAIR_W-1];
+  // The group of a pair is registered one stage ahead, and each group adds into its own sums, so the
+  // mode flag only enables registers and never steers the adder's operands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_group_q <= 1'b0;
+    end else begin
+      pair_group_q <= dual_q && pass_pair_q[PASS_STAGES-3][PAIR_W-1];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (window_i.done) begin
-      sv_q      <= '0;
-      max_var_q <= '0;
-      min_var_q <= '1;
-    end else if (pass_valid_q[PASS_STAGES-2]) begin
-      sv_q[pair_group] <= sv_q[pair_group] + sv_t'(lane_var_q[0]) + sv_t'(lane_var_q[1]);
-      max_var_q[pair_group] <= max3(max_var_q[pair_group], lane_var_q[0], lane_var_q[1]);
-      min_var_q[pair_group] <= min3(min_var_q[pair_group], lane_var_q[0], lane_var_q[1]);
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (window_i.done) begin
+        sv_q[group]      <= '0;
+        max_var_q[group] <= '0;
+        min_var_q[group] <= '1;
+      end else if (pass_valid_q[PASS_STAGES-2] && pair_group_q == 1'(group)) begin
+        sv_q[group] <= sv_q[group] + sv_t'(lane_var_q[0]) + sv_t'(lane_var_q[1]);
+        max_var_q[group] <= max3(max_var_q[group], lane_var_q[0], lane_var_q[1]);
+        min_var_q[group] <= min3(min_var_q[group], lane_var_q[0], lane_var_q[1]);
+      end
     end
   end
 
@@ -693,6 +703,9 @@ module tic_qual
   `TIC_QUAL_ASSERT(a_decide_pulse, decide_q |=> !decide_q)
   `TIC_QUAL_ASSERT(a_single_group1, decide_q && !dual_q |-> !pass_q[1])
   `TIC_QUAL_ASSERT(a_loss_with_decide, |loss |-> decide_q)
+  `TIC_QUAL_ASSERT(
+      a_pair_group,
+      pass_valid_q[PASS_STAGES-2] |-> pair_group_q == (dual_q && pass_pair_q[PASS_STAGES-2][PAIR_W-1]))
   // Cauchy-Schwarz: sums of one window never give a negative variance.
   `TIC_QUAL_ASSERT(a_lane_variance_sign,
                    pass_valid_q[2] |-> !lane_diff[0][DIFF_W-1] && !lane_diff[1][DIFF_W-1])
