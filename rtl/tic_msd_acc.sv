@@ -1,4 +1,8 @@
 // Live and committed copy of one estimator state with its first-order recursion.
+
+// Synthesis keeps the module apart, so that its loop is mapped against the clock on its own. Mapped
+// inside the flattened block, the loop missed the clock, although it closes with margin in a unit run.
+(* keep_hierarchy *)
 module tic_msd_acc
   import tic_pkg::*;
 #(
