@@ -4,6 +4,7 @@ rtl/tic_csr_pkg.sv
 rtl/tic_fir_pkg.sv
 rtl/tic_rst_sync.sv
 rtl/tic_ram_sp.sv
+rtl/tic_ram_rf.sv
 rtl/tic_esq.sv
 rtl/tic_copy_reg.sv
 

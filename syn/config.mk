@@ -24,7 +24,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-TIC_MACROS = fakeram7_256x256 fakeram_256x128 fakeram7_256x34
+TIC_MACROS = fakeram7_256x256 fakeram_256x128 fakeram7_256x34 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(TIC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(TIC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

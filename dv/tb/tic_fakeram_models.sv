@@ -1,4 +1,4 @@
-// Simulation models of the ASAP7 fakeram macros behind tic_ram_sp.
+// Simulation models of the ASAP7 fakeram and fakeregfile macros behind the RAM wrappers.
 module tic_fakeram_model #(
     parameter  int unsigned WORDS  = 256,
     parameter  int unsigned BITS   = 32,
@@ -95,5 +95,39 @@ module fakeram7_256x34 (
       .wd_in  (wd_in),
       .rd_out (rd_out)
   );
+
+endmodule
+
+// The register file clocks its read address on rclk and drives the word after that edge, like the
+// single-port macros. The enables and the write mask are taken as active high, and a read of the
+// word being written in the same cycle returns X, because the library does not define it.
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A cycle without read enable leaves the output undefined, as for the single-port macros.
+  always_ff @(posedge rclk) begin
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
 
 endmodule
