@@ -40,7 +40,8 @@ FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.sv
 CI_TARGETS := lint elab test unit coverage formal mutants
 
 .PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth clean \
-	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
+	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) \
+	$(addprefix tb-macros-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
 # Elaboration of the large build takes several minutes on one core, so it runs beside the others.
@@ -92,8 +93,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  || { echo "elab $* failed, see $(BUILD)/elab/$*.log"; exit 1; }
 
 # SIMULATION
-test: theory-quick $(addprefix tb-,$(BUILDS))
-	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS)
+# One run also goes through the macro models behind the RAM wrappers, which the list's builds
+# replace by behavioral arrays.
+MACRO_RUN := cal_experiment1 1
+
+test: theory-quick $(addprefix tb-,$(BUILDS)) tb-macros-small
+	@status=0; \
+	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS) || status=1; \
+	BUILD=$(BUILD) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh --one macros-small $(MACRO_RUN) || status=1; \
+	exit $$status
 
 theory-quick:
 	$(PYTHON) $(THEORY) --quick
@@ -111,6 +119,15 @@ $(addprefix tb-,$(BUILDS)): tb-%:
 	  $(LINT_WAIVERS) $(TB_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
+
+# The macro builds sit where scripts/run_tests.sh looks for a build named macros-small or
+# macros-large.
+$(addprefix tb-macros-,$(BUILDS)): tb-macros-%:
+	@mkdir -p $(BUILD)/tb/macros-$*
+	$(VERILATOR_SIM) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/macros-$* \
+	  $(LINT_WAIVERS) $(TB_WAIVERS) $(MACROS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
+	  > $(BUILD)/tb/macros-$*/build.log 2>&1 \
+	  || { cat $(BUILD)/tb/macros-$*/build.log; echo "testbench build macros-$* failed"; exit 1; }
 
 # COVERAGE
 # Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.
