@@ -19,9 +19,9 @@ module tic_est_delay #(
     $error("tic_est_delay needs at least one stage");
   end
 
-  // A delay without reset becomes a ring in a 64 x 64 register file when that saves area, taking
-  // about 800 flops as the area of one macro. Delays that clear on reset stay in flops, because the
-  // macro has no reset, and so do narrow or shallow ones, where the macro is no gain.
+  // A delay without reset becomes a ring in 64 x 64 register file macros where that saves area. One
+  // macro has the area of about 800 flops. Delays with reset stay in flops because the macro has no
+  // reset, and so do narrow or shallow ones, where a macro is no gain.
   localparam int unsigned RF_WORDS = 64;
   localparam int unsigned RF_BITS = 64;
   localparam int unsigned RF_FLOPS = 800;
