@@ -98,7 +98,9 @@ module tic_trim_tb;
   int pend_ref;
   bit pend_mask[M];
   int pend_code[M];
-  int pend_pair[M];
+  int pend_base[M];
+  int pend_delta[M];
+  int pend_dir[M];
 
   longint unsettled_until;
   longint switch_land_slots[$];
@@ -169,6 +171,7 @@ module tic_trim_tb;
   int p_apply;
   bit plant;  // working set follows true steps, for the learning run
   bit force_switch;  // next slot switches to the other mode
+  int force_apply;  // apply pending after the next slot: -1 random, 0 or 1 as given
   bit hold_sets;  // no write-backs
   bit jump_sets;  // write-backs of jump_value into every lane at the next edge
   int jump_value[M];
@@ -180,6 +183,7 @@ module tic_trim_tb;
 
   // Results
   int errors;
+  int print_budget;  // error lines still to print
   longint total_slots;
   int checks;
   int count_move;
@@ -230,7 +234,8 @@ module tic_trim_tb;
     checks++;
     if (!ok) begin
       errors++;
-      if (errors <= 30) $display("[%0t] slot %0d: %s", $time, slot, what);
+      if (print_budget > 0) $display("[%0t] slot %0d: %s", $time, slot, what);
+      print_budget--;
     end
   endtask
 
@@ -277,12 +282,14 @@ module tic_trim_tb;
   endfunction
 
   // AUTOMATIC REQUEST OF THE SPECIFICATION
-  // Returns whether the request is an event, with its channels, codes and held pairs. The request
-  // is judged on mode m, the one running after the slot, with its working set and codes after the
-  // slot.
+  // Returns whether the request is an event, with its channels, codes, and the base and code step
+  // of each held pair. The request is judged on mode m, the one running after the slot, with its
+  // working set and codes after the slot. The pairs take the steps after the writes of the request
+  // edge, which the next cycle carries, so they are formed when the event starts.
   function automatic bit form_request(input int m, input int work_after[M], input int code_after[M],
                                       output bit mask[M], output int new_code[M],
-                                      output int pair[M], output int dir[M], output bit rail);
+                                      output int base[M], output int delta[M], output int dir[M],
+                                      output bit rail);
     bit any = 0;
     rail = 0;
     for (int l = 0; l < M; l++) begin
@@ -292,26 +299,23 @@ module tic_trim_tb;
       int d = work_after[l];
       mask[l] = 0;
       new_code[l] = code_after[l];
-      pair[l] = 0;
+      base[l] = 0;
+      delta[l] = 0;
       dir[l] = d > 0 ? 1 : -1;
       if (!member || is_ref) continue;
       if (req_acquire) begin
         mask[l] = 1;
         new_code[l] = req_code[l];
-        pair[l] = clamp(
-            longint'(req_base[l]) -
-                        (longint'(new_code[l]) - longint'(code_after[l])) * longint'(step[m][l]),
-            -SKEW_LIMIT,
-            SKEW_LIMIT
-        );
+        base[l] = req_base[l];
+        delta[l] = new_code[l] - code_after[l];
       end else if ((d < 0 ? -d : d) > req_threshold) begin
         if ((d > 0 && code_after[l] == CODE_TOP) || (d < 0 && code_after[l] == 0)) begin
           rail = 1;
         end else begin
           mask[l] = 1;
           new_code[l] = code_after[l] + dir[l];
-          pair[l] =
-              clamp(longint'(d) - longint'(dir[l]) * longint'(step[m][l]), -SKEW_LIMIT, SKEW_LIMIT);
+          base[l] = d;
+          delta[l] = dir[l];
         end
       end
       any |= mask[l];
@@ -324,10 +328,9 @@ module tic_trim_tb;
   function automatic void model_slot(longint n);
     bit soft_ok, soft_accept, auto_req, auto_ok, auto_accept, rail, start_auto;
     bit req_mask[M];
-    int req_new[M], req_pair[M], req_dir[M];
+    int req_new[M], req_from[M], req_delta[M], req_dir[M];
     bit land;
     int work_after[M];
-    int step_before[M];
     int work_before[M];
     bit event_on[M];
     bit learn_update[M];
@@ -339,7 +342,6 @@ module tic_trim_tb;
     for (int l = 0; l < M; l++) begin
       exp_status_code[l] = code[plan_now.mode][l];
       exp_status_step[l] = step[plan_now.mode][l];
-      step_before[l] = step[mode][l];
       work_before[l] = work[mode][l];
       work_after[l] = work[mode][l];
       event_on[l] = 0;
@@ -354,26 +356,19 @@ module tic_trim_tb;
     if (plan_now.cal_pending) ev_busy = 0;
     exp_busy = ev_busy;
 
-    // Requests of this cycle. Acceptance is judged on the state before the slot, and the channels
-    // of an automatic request on the running mode, working set and codes after it.
+    // Requests of this cycle. A move is judged on the state before the slot. An automatic request
+    // comes a cycle ahead of its request edge, so its channels come from the running mode, working
+    // set and codes after the slot, and it is accepted below on the state after the slot.
     start_auto = pend_auto;
     pend_auto = 0;
     soft_ok = freeze && !ev_busy && !start_auto && !plan_now.apply_pending;
     soft_accept = move_req && soft_ok;
     exp_refused = move_req && !soft_ok;
     view_after_slot(n, mode_after, view_work, view_code);
-    auto_req = (req_acquire || req_track) &&
-        form_request(mode_after, view_work, view_code, req_mask, req_new, req_pair, req_dir, rail);
-    // A calibration reset requested in this cycle is pending after the slot and refuses it too.
-    auto_ok = !freeze && req_enable && !ev_busy && !start_auto && !plan_now.apply_pending &&
-              !plan_now.cal_pending && !plan_next.cal_pending && !plan_now.switch_take &&
-              req_gen == gen_now;
-    auto_accept = auto_req && auto_ok;
-    exp_accepted = auto_accept;
-    exp_dropped = auto_req && !auto_ok;
+    auto_req = (req_acquire || req_track) && form_request(
+        mode_after, view_work, view_code, req_mask, req_new, req_from, req_delta, req_dir, rail);
     exp_rail = req_track && !req_acquire && rail;
     if (exp_rail) count_rail++;
-    if (exp_dropped) count_dropped++;
 
     // Tracker update terms at the read point, from the working set before the slot
     for (int l = 0; l < M; l++) begin
@@ -416,13 +411,15 @@ module tic_trim_tb;
       int new_step[M];
       bit new_step_valid[M];
       for (int l = 0; l < M; l++) begin
-        event_on[l] = (soft_accept && stage[l] != code[mode][l]) || (auto_accept && req_mask[l]);
+        event_on[l] = (soft_accept && stage[l] != code[mode][l]) || (start_auto && pend_mask[l]);
         new_step_valid[l] = 0;
         if (event_on[l]) begin
           int size = trend[mode][l] < 0 ? -trend[mode][l] : trend[mode][l];
-          if (learner[l] == IDLE && auto_accept && !req_acquire && size <= (step[mode][l] >> 3)) begin
+          // The bound takes the step after the writes of the request edge, which this cycle carries.
+          int bound_step = (step_write && step_lane == l) ? step_value : step[mode][l];
+          if (learner[l] == IDLE && start_auto && !pend_acquire && size <= (bound_step >> 3)) begin
             learner[l] = ARMED;
-            learn_dir[l] = req_dir[l];
+            learn_dir[l] = pend_dir[l];
             learn_trend[l] = trend[mode][l];
             count_armed++;
           end else begin
@@ -516,7 +513,8 @@ module tic_trim_tb;
     end
 
     // An event starts in its own cycle for a move and in the cycle after acceptance for an
-    // automatic request, and is busy from the next slot.
+    // automatic request, and is busy from the next slot. The held pairs take the steps after the
+    // writes of the request edge, which this cycle carries.
     if ((soft_accept || start_auto) && !plan_now.switch_take && !plan_now.cal_take &&
         !plan_now.cal_pending) begin
       ev_busy = 1;
@@ -533,15 +531,20 @@ module tic_trim_tb;
         if (start_auto) begin
           ev_mask[l] = pend_mask[l];
           ev_code[l] = pend_code[l];
-          ev_pair[l] = pend_pair[l];
+          ev_pair[l] = clamp(
+              longint'(pend_base[l]) - longint'(pend_delta[l]) * longint'(step[mode][l]),
+              -SKEW_LIMIT,
+              SKEW_LIMIT
+          );
         end else begin
           ev_mask[l] = stage[l] != code[mode][l];
           ev_code[l] = stage[l];
-          // A move uses the steps and skews from before the writes of its own cycle.
+          // A move uses the skews from before its slot and the steps after the writes of its
+          // edge.
           ev_pair[l] = clamp(
               longint'(work_before[l]) -
                              (longint'(stage[l]) - longint'(code[mode][l])) *
-                             longint'(step_before[l]),
+                             longint'(step[mode][l]),
               -SKEW_LIMIT,
               SKEW_LIMIT
           );
@@ -551,16 +554,28 @@ module tic_trim_tb;
       if (soft_accept) count_move++;
     end
 
-    // An accepted automatic request keeps the channels, codes and pairs of its request cycle.
+    // Acceptance of the automatic request on the state after the slot. A calibration reset
+    // requested in this cycle is pending after the slot and refuses it too.
+    auto_ok = !freeze && req_enable && !ev_busy && !plan_next.apply_pending &&
+              !plan_next.cal_pending && !plan_now.switch_take && req_gen == gen_now;
+    auto_accept = auto_req && auto_ok;
+    exp_accepted = auto_accept;
+    exp_dropped = auto_req && !auto_ok;
+    if (exp_dropped) count_dropped++;
+
+    // An accepted automatic request keeps the channels, codes and pair operands of its request
+    // cycle.
     if (auto_accept) begin
       pend_auto = 1;
       pend_acquire = req_acquire;
       pend_groups = req_groups;
       pend_ref = req_ref;
       for (int l = 0; l < M; l++) begin
-        pend_mask[l] = req_mask[l];
-        pend_code[l] = req_new[l];
-        pend_pair[l] = req_pair[l];
+        pend_mask[l]  = req_mask[l];
+        pend_code[l]  = req_new[l];
+        pend_base[l]  = req_from[l];
+        pend_delta[l] = req_delta[l];
+        pend_dir[l]   = req_dir[l];
       end
       if (req_acquire) count_acquire++;
       else count_track++;
@@ -699,6 +714,7 @@ module tic_trim_tb;
     plan_next.cal_pending = cal_request || (plan_now.cal_pending && !plan_now.cal_take);
     plan_next.event_ok = chance(p_event_ok);
     plan_next.apply_pending = plan_now.apply_pending ? !chance(100) : chance(p_apply);
+    if (force_apply >= 0) plan_next.apply_pending = force_apply[0];
     plan_next.switch_take = 0;
     plan_next.switch_mode = plan_next.mode;
     plan_next.cal_take = 0;
@@ -813,19 +829,16 @@ module tic_trim_tb;
         check(trim_link.land_mask[l] == (ev_mask[l] && !ev_cal), $sformatf(
               "land mask of lane %0d", l));
         if (ev_mask[l] && !ev_cal) begin
-          check(
-              trim_link.land_skew[l] == skew_t'(ev_pair[l]) &&
-                trim_link.land_esq[l] == esq_t'(ev_esq[l]),
-              $sformatf(
-              "held pair of lane %0d: %0d %0d, expected %0d %0d",
-              l,
-              $signed(
-                  trim_link.land_skew[l]
-              ),
-              trim_link.land_esq[l],
-              ev_pair[l],
-              ev_esq[l]
-              ));
+          int held_skew = $signed(trim_link.land_skew[l]);
+          int held_esq = int'(trim_link.land_esq[l]);
+          check(held_skew == ev_pair[l] && held_esq == ev_esq[l], $sformatf(
+                "held pair of lane %0d: %0d %0d, expected %0d %0d",
+                l,
+                held_skew,
+                held_esq,
+                ev_pair[l],
+                ev_esq[l]
+                ));
         end
       end
     end
@@ -1068,6 +1081,142 @@ module tic_trim_tb;
     req_track = 0;
   endtask
 
+
+  // DIRECTED CASES NEXT TO THE REQUEST EDGE
+  // The request driven in the cycle of slot n has its request edge at n + 1, so it is judged on
+  // the state after slot n.
+  // Every case starts from a hardware reset and prints its own first error lines, so a case that
+  // fails leaves the next one alone.
+  task automatic quiet_knobs();
+    @(negedge clk);
+    reset_dut();
+    print_budget = 8;
+    p_move = 0;
+    p_auto = 0;
+    p_learn = 0;
+    p_switch = 0;
+    p_cal = 0;
+    p_step = 0;
+    p_event_ok = 1000;
+    p_freeze = 0;
+    p_apply = 0;
+    freeze = 0;
+    hold_sets = 1;
+    force_apply = 0;
+  endtask
+
+  task automatic quiet_stimulus();
+    move_req = 0;
+    step_write = 0;
+    req_acquire = 0;
+    req_track = 0;
+    learn = 0;
+    cal_request = 0;
+  endtask
+
+  task automatic quiet_cycle();
+    @(negedge clk);
+    quiet_stimulus();
+    cycle_body(0);
+  endtask
+
+  // Skews of 6000 with alternating signs on every lane, beyond the threshold of 3146 and still
+  // beyond it after one step of 2097
+  task automatic beyond_threshold();
+    while (pend_auto || ev_busy || plan_now.cal_pending) quiet_cycle();
+    for (int l = 0; l < M; l++) jump_value[l] = (l % 2 == 1 ? 1 : -1) * 6000;
+    jump_sets = 1;
+    repeat (2) quiet_cycle();
+  endtask
+
+  task automatic request_cycle(string what, bit expect_accepted);
+    @(negedge clk);
+    drive_track_request(2'b01);
+    cycle_body(0);
+    req_track = 0;
+    check(exp_accepted == expect_accepted && exp_dropped == !expect_accepted, $sformatf(
+          "%s: the model accepts %0d and drops %0d, expected %0d",
+          what,
+          exp_accepted,
+          exp_dropped,
+          expect_accepted
+          ));
+    $display("%s: accepted %0d, dropped %0d", what, auto_status.accepted, auto_status.dropped);
+  endtask
+
+  task automatic finish_case();
+    force_apply = 0;
+    while (pend_auto || ev_busy) quiet_cycle();
+    repeat (4) quiet_cycle();
+    force_apply = -1;
+    hold_sets   = 0;
+  endtask
+
+  // A tracking event lands on slot n and a tracking request is driven in the cycle of slot n. The
+  // landing leaves no event busy after the slot, so the request is accepted.
+  task automatic landing_request_case();
+    quiet_knobs();
+    beyond_threshold();
+    request_cycle("directed: tracking request before the landing", 1);
+    while (!(ev_busy && ev_strobed && ev_land == slot)) quiet_cycle();
+    request_cycle("directed: tracking request on the landing slot", 1);
+    finish_case();
+  endtask
+
+  // An apply taken on slot n leaves none pending after the slot, so the request is accepted. An
+  // apply that becomes pending with slot n refuses it.
+  task automatic apply_request_case(bit taken);
+    quiet_knobs();
+    beyond_threshold();
+    force_apply = taken;
+    repeat (3) quiet_cycle();
+    force_apply = !taken;
+    request_cycle(
+        taken ? "directed: tracking request on the slot that takes an apply" :
+                      "directed: tracking request on the slot an apply becomes pending",
+        taken);
+    finish_case();
+  endtask
+
+  // Step writes in the request cycle and in the cycle after it complete at the request edge and at
+  // the edge before it, and both count for the held pairs.
+  task automatic step_write_case();
+    quiet_knobs();
+    beyond_threshold();
+    @(negedge clk);
+    drive_track_request(2'b01);
+    step_write = 1;
+    step_lane  = 1;
+    step_value = 2500;
+    cycle_body(0);
+    req_track = 0;
+    check(exp_accepted, "directed: tracking request with step writes not accepted");
+    @(negedge clk);
+    quiet_stimulus();
+    step_write = 1;
+    step_lane  = 2;
+    step_value = 3000;
+    cycle_body(0);
+    step_write = 0;
+    check(
+        ev_busy && ev_mask[1] && ev_mask[2] && ev_pair[1] == 6000 - 2500 &&
+            ev_pair[2] == -6000 + 3000,
+        $sformatf(
+        "directed: the model holds pairs %0d and %0d, expected 3500 and -3000",
+        ev_pair[1],
+        ev_pair[2]
+        ));
+    while (!(ev_busy && ev_strobed && ev_land == slot)) quiet_cycle();
+    quiet_cycle();
+    begin
+      int pair_one = $signed(trim_link.land_skew[1]);
+      int pair_two = $signed(trim_link.land_skew[2]);
+      $display("directed: step writes at the request edge and the edge before, pairs %0d and %0d",
+               pair_one, pair_two);
+    end
+    finish_case();
+  endtask
+
   initial begin
     int seed;
     int cycles;
@@ -1076,10 +1225,12 @@ module tic_trim_tb;
     if (!$value$plusargs("trace=%d", trace_from)) trace_from = -1;
     void'($urandom(seed));
     errors = 0;
+    print_budget = 30;
     checks = 0;
     total_slots = 0;
     plant = 0;
     force_switch = 0;
+    force_apply = -1;
     hold_sets = 0;
     jump_sets = 0;
     reset_dut();
@@ -1089,6 +1240,13 @@ module tic_trim_tb;
 
     // A switch on the slot before a tracking request, from each mode
     for (int round = 0; round < 4; round++) switch_request_case(round[1]);
+
+    // A landing, an apply or a step write next to the request edge
+    landing_request_case();
+    apply_request_case(1);
+    apply_request_case(0);
+    step_write_case();
+    print_budget = 30;
 
     // Random traffic
     p_move = 15;
