@@ -55,7 +55,6 @@ module tic_trim
   logic                                  prep_done;
 
   // Operands of an accepted event
-  logic        [   LANES-1:0]            accept_mask;
   trim_code_t  [   LANES-1:0]            accept_code;
   event_base_t [   LANES-1:0]            accept_base;
   trim_delta_t [   LANES-1:0]            accept_delta;
@@ -77,6 +76,8 @@ module tic_trim
   logic                                  auto_landed;
   logic                                  auto_start_q;  // accepted in the cycle before
   logic        [   LANES-1:0]            auto_mask_q;
+  logic        [   LANES-1:0]            auto_up_q;
+  trim_step_t  [   LANES-1:0]            event_step;  // running steps after this edge's writes
 
   // Step learning
   logic        [   LANES-1:0]            learn_we;
@@ -172,13 +173,14 @@ module tic_trim
   assign move_ok = cmd_i.freeze && !busy && !auto_start_q && !ctx_link_i.apply_pending;
   assign move_accept = cmd_i.move_req && move_ok;
 
-  // A switch on the request slot advances the generation at the request edge, so the request is
-  // stale and dropped.
-  // A calibration reset requested at the edge before the request edge shows as pending only in the
-  // next slot's link, and it refuses the request as well.
-  assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy && !auto_start_q &&
-                   !ctx_link_i.apply_pending && !ctx_link_i.cal_pending && !ctx_next_i.cal_pending &&
-                   !ctx_link_i.switch_take && auto_event_i.gen == gen_i;
+  // An automatic request comes in the cycle before its request edge, so it is judged on the state
+  // after this slot, as a move written at that edge is. A landing or an apply taken on this slot
+  // leaves nothing busy or pending, and an event started, an apply accepted or a calibration reset
+  // requested in this cycle refuses it.
+  // gen_i does not include an advance on this slot, so a switch here is checked on its own. A skew
+  // apply or a reference change on this slot is not seen until the next cycle.
+  assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy_d && !ctx_next_i.apply_pending &&
+                   !ctx_next_i.cal_pending && !ctx_link_i.switch_take && auto_event_i.gen == gen_i;
   assign auto_accept = auto_request && auto_ok;
   assign auto_dropped = auto_request && !auto_ok;
 
@@ -187,9 +189,8 @@ module tic_trim
   // moves nothing leaves them unused, because it is only taken while no event is busy.
   assign auto_load = (auto_event_i.acquire || auto_event_i.track) && auto_ok;
 
-  // An automatic request comes in the cycle before its request edge, so its event starts in the
-  // cycle after acceptance, like a move accepted at that edge. This also keeps the tracking check
-  // of the working set off the next-slot decision.
+  // An automatic event starts in the cycle after acceptance, like a move accepted at its request
+  // edge. This also keeps the tracking check of the working set off the next-slot decision.
   assign accept = move_accept || auto_load;
   assign event_start = move_accept || auto_start_q;
   assign start_mask = auto_start_q ? auto_mask_q : move_mask;
@@ -237,12 +238,10 @@ module tic_trim
     end
 
     if (auto_load) begin
-      accept_mask  = auto_mask;
       accept_code  = auto_code;
       accept_base  = auto_base;
       accept_delta = auto_delta;
     end else begin
-      accept_mask = move_mask;
       accept_code = cmd_i.stage_code;
       for (int l = 0; l < LANES; l++) begin
         accept_base[l] = event_base_t'(ctx_link_i.work_skew[l]);
@@ -296,6 +295,7 @@ module tic_trim
       phys_load_q  <= 1'b0;
       auto_start_q <= 1'b0;
       auto_mask_q  <= '0;
+      auto_up_q    <= '0;
     end else begin
       busy_q       <= busy_d;
       strobed_q    <= strobed_d;
@@ -306,6 +306,7 @@ module tic_trim
       auto_start_q <= auto_accept;
       if (auto_accept) begin
         auto_mask_q <= auto_mask;
+        auto_up_q   <= auto_up;
         auto_q      <= 1'b1;
         acquire_q   <= auto_event_i.acquire;
         groups_q    <= auto_event_i.groups;
@@ -344,13 +345,26 @@ module tic_trim
     end
   end
 
+  // An event takes the steps after the writes of its request edge. Those of an automatic event
+  // arrive in the cycle after its operands are loaded, so its pairs start a cycle later, when a
+  // move's do.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      event_step[l] = learn_we[l] ? learn_step[l] : step_q[step_mode][l];
+      if (cmd_i.step_we && cmd_i.step_lane == lane_idx_t'(l)) begin
+        event_step[l] = cmd_i.step_data;
+      end
+    end
+  end
+
   tic_trim_prep u_prep (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .start_i(accept),
+      .load_i (accept),
+      .start_i(event_start),
       .base_i (accept_base),
       .delta_i(accept_delta),
-      .step_i (step_q[step_mode]),
+      .step_i (event_step),
       .skew_o (held_skew),
       .esq_o  (held_esq),
       .done_o (prep_done)
@@ -378,11 +392,12 @@ module tic_trim
       .update_ref_i   (auto_event_i.est_ref),
       .period_i       (auto_event_i.learn_period),
       .shift_i        (auto_event_i.learn_shift),
-      .event_i        (accept),
-      .event_mask_i   (accept_mask),
-      .track_i        (auto_load && !auto_event_i.acquire),
-      .up_i           (auto_up),
-      .event_ref_i    (auto_event_i.est_ref),
+      .event_i        (event_start),
+      .event_mask_i   (start_mask),
+      .track_i        (auto_start_q && !acquire_q),
+      .up_i           (auto_up_q),
+      .event_ref_i    (event_ref_q),
+      .event_step_i   (event_step),
       .land_i         (auto_landed),
       .held_skew_i    (held_skew),
       .idle_i         (ctx_link_i.switch_take || ctx_link_i.cal_take),
@@ -570,10 +585,6 @@ module tic_trim
     auto_status_o.rail           = auto_rail;
   end
 
-  // Requests are judged on the slot's own pending apply.
-  logic unused_next;
-  assign unused_next = ctx_next_i.apply_pending;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic      [        31:0]               slot_count_q;
@@ -682,6 +693,13 @@ module tic_trim
 
   a_auto_not_with_move :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_load && move_accept));
+
+  // Operands are loaded only while no event needs the held pairs after this slot.
+  a_pairs_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !busy || land_now);
+
+  a_auto_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) auto_start_q |-> !busy_q);
 
   a_next_mask_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

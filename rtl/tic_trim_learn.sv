@@ -19,6 +19,7 @@ module tic_trim_learn
     input  logic                    track_i,          // the event is a tracking event
     input  logic       [ LANES-1:0] up_i,             // its step direction per channel
     input  lane_idx_t               event_ref_i,      // its EST_REF
+    input  trim_step_t [ LANES-1:0] event_step_i,     // steps the event takes
     input  logic                    land_i,           // the busy event lands on this slot
     input  skew_t      [ LANES-1:0] held_skew_i,
     input  logic                    idle_i,           // mode switch or calibration reset
@@ -138,7 +139,7 @@ module tic_trim_learn
                        count_q[l] + 8'd1 >= period_i;
 
       trend_size[l] = trend_q[mode_i][l][TREND_W-1] ? -trend_q[mode_i][l] : trend_q[mode_i][l];
-      trend_limit[l] = step_i[l] >> LIMIT_SHIFT;
+      trend_limit[l] = event_step_i[l] >> LIMIT_SHIFT;
       arm_ok[l] = trend_size[l] <= trend_t'(trend_limit[l]);
     end
   end

@@ -4,7 +4,8 @@ module tic_trim_prep
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    start_i,  // load the operands, dropping any lanes in flight
+    input  logic                    load_i,   // take the bases and code deltas
+    input  logic                    start_i,  // take the steps and start, dropping lanes in flight
     input  event_base_t [LANES-1:0] base_i,
     input  trim_delta_t [LANES-1:0] delta_i,
     input  trim_step_t  [LANES-1:0] step_i,
@@ -15,7 +16,8 @@ module tic_trim_prep
 
   // Lane 0 of the operand registers is the multiplier's input, and every result enters at the top
   // lane of its register, so after LANES shifts lane l holds the pair of lane l. The first pair is
-  // ready five edges after the start and the last LANES + 4 edges after it.
+  // ready five edges after the start and the last LANES + 4 edges after it. The bases and code
+  // deltas can be loaded a cycle ahead of the start, and they hold until it.
   localparam int unsigned PRODUCT_W = TRIM_W + 1 + STEP_W + 1;  // delta times signed step
   localparam int unsigned DIFF_W = PRODUCT_W + 1;
   localparam int unsigned ISSUE_W = $clog2(LANES + 1);
@@ -48,14 +50,20 @@ module tic_trim_prep
 
   // OPERANDS
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (load_i) begin
       base_q  <= base_i;
       delta_q <= delta_i;
-      step_q  <= step_i;
-    end else if (issue_q != '0) begin
+    end else if (issue_q != '0 && !start_i) begin
       base_q  <= {event_base_t'(0), base_q[LANES-1:1]};
       delta_q <= {trim_delta_t'(0), delta_q[LANES-1:1]};
-      step_q  <= {trim_step_t'(0), step_q[LANES-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      step_q <= step_i;
+    end else if (issue_q != '0) begin
+      step_q <= {trim_step_t'(0), step_q[LANES-1:1]};
     end
   end
 
