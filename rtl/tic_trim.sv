@@ -347,10 +347,11 @@ module tic_trim
 
   // An event takes the steps after the writes of its request edge. Those of an automatic event
   // arrive in the cycle after its operands are loaded, so its pairs start a cycle later, when a
-  // move's do.
+  // move's do. A channel of the event never takes a learned step in its start cycle, so only the
+  // step write is merged, which keeps the learner's adders off the learner's own arming check.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      event_step[l] = learn_we[l] ? learn_step[l] : step_q[step_mode][l];
+      event_step[l] = step_q[step_mode][l];
       if (cmd_i.step_we && cmd_i.step_lane == lane_idx_t'(l)) begin
         event_step[l] = cmd_i.step_data;
       end
@@ -700,6 +701,10 @@ module tic_trim
 
   a_auto_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) auto_start_q |-> !busy_q);
+
+  a_event_not_learning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    event_start |-> (learn_we & start_mask) == '0);
 
   a_next_mask_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
