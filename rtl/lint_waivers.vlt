@@ -12,3 +12,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
 
 // The fakeram models share one file and keep the platform's module names.
 lint_off -rule DECLFILENAME -file "*dv/tb/tic_fakeram_models.sv"
+
+// The recursive estimators clear on the restart flag alone, and only the window sums beside them
+// use the first-slot flag of the terms.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tic_og_est.sv" -match "*'terms_i'*"

@@ -2,30 +2,30 @@
 module tic_calseq
   import tic_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // The shared link structs carry fields for other units.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  window_t        window_i,
-    input  qual_decision_t decision_i,
-    input  qual_status_t   qual_status_i,
-    input  msd_state_t     msd_i,
-    input  og_state_t      og_i,
-    input  og_result_t     og_result_i,
-    input  ctx_status_t    ctx_status_i,
-    input  ctx_link_t      ctx_link_i,
-    input  epoch_t         epoch_i,
-    input  gen_t           gen_i,
-    input  logic           freeze_i,
-    input  trim_status_t   trim_status_i,
-    input  auto_status_t   auto_status_i,
+    input  window_t                     window_i,
+    input  qual_decision_t              decision_i,
+    input  msd_state_t                  msd_i,
+    input  og_state_t                   og_i,
+    input  og_result_t                  og_result_i,
+    input  logic           [GROUPS-1:0] og_taken_i,
+    input  ctx_status_t                 ctx_status_i,
+    input  ctx_link_t                   ctx_link_i,
+    input  epoch_t                      epoch_i,
+    input  gen_t                        gen_i,
+    input  logic                        freeze_i,
+    input  trim_status_t                trim_status_i,
+    input  auto_status_t                auto_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output msd_ctrl_t      msd_ctrl_o,
-    output og_run_t        og_run_o,
-    output loop_write_t    loop_write_o,
-    output logic           loop_commit_o,
-    output auto_event_t    auto_event_o,
-    output cal_status_t    status_o
+    output msd_ctrl_t                   msd_ctrl_o,
+    output og_run_t                     og_run_o,
+    output loop_write_t                 loop_write_o,
+    output logic                        loop_commit_o,
+    output auto_event_t                 auto_event_o,
+    output cal_status_t                 status_o
 );
 
   localparam int unsigned PHASE_W = 9;
@@ -78,6 +78,9 @@ module tic_calseq
   logic [MODES-1:0][GROUPS-1:0][SETTLED_W-1:0] settled_q;
   track_count_t [MODES-1:0][GROUPS-1:0] track_count_q;
   logic [MODES-1:0][LANES-1:0][TRACK_FRAC-1:0] frac_q;
+  count_t [MODES-1:0][GROUPS-1:0] og_count_q;  // offset and gain loop runs
+  og_frac_t [MODES-1:0][LANES-1:0] offset_frac_q;
+  og_frac_t [MODES-1:0][LANES-1:0] gain_frac_q;
 
   // Landing to clear
   logic [LAND_DELAY-1:0] land_delay_q;
@@ -112,11 +115,13 @@ module tic_calseq
   mode_e mode;
   logic [GROUPS-1:0] groups_present;
   logic run_ok;
+  logic [GROUPS-1:0] decide_d;  // the group's window qualified and the plane may act on it
   logic [GROUPS-1:0] loops_d;
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
-  logic [GROUPS-1:0][3:0] gain_shift;
+  og_shift_t [GROUPS-1:0] offset_shift;
+  og_shift_t [GROUPS-1:0] gain_shift;
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -151,23 +156,18 @@ module tic_calseq
     return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
   endfunction
 
-  // GAIN_SHIFT raised by max(0, BETA_K - w - floor(log2(count))) while P fills, at most 15, for a
-  // count of qualified windows since the restart
-  function automatic logic [3:0] ramp_gain_shift(input count_t count, input logic [3:0] base,
-                                                 input logic [4:0] beta_k,
-                                                 input logic [4:0] window_log2);
-    logic [5:0] lead;
-    logic [5:0] span;
-    logic [5:0] shift;
-    lead = '0;
-    for (int b = 1; b < COUNT_W; b++) begin
-      if (count[b]) begin
-        lead = 6'(b);
+  // min(floor(log2(n + 1)), ramp) for a loop count n
+  function automatic logic [3:0] og_ramp_shift(input count_t count, input logic [3:0] ramp);
+    logic [COUNT_W:0] next;
+    logic [4:0] halvings;
+    next = {1'b0, count} + 1'b1;
+    halvings = '0;
+    for (int b = 1; b <= COUNT_W; b++) begin
+      if (next[b]) begin
+        halvings = 5'(b);
       end
     end
-    span  = (beta_k > window_log2) ? {1'b0, beta_k - window_log2} : '0;
-    shift = {2'b00, base} + ((span > lead) ? span - lead : '0);
-    return (shift > 6'd15) ? 4'd15 : shift[3:0];
+    return (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
   endfunction
 
   // SCHEDULE COUNTER
@@ -212,20 +212,19 @@ module tic_calseq
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      loops_d[g] = run_ok && groups_present[g] && pass_q[g] && msd_i.valid[g];
-      solve_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
+      decide_d[g] = run_ok && groups_present[g] && pass_q[g];
+      loops_d[g] = decide_d[g] && og_taken_i[g];
+      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
                    pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
                                                           5'd17 : cfg.beta_k + 5'd2));
       track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
-
-      // P fills from zero after a restart, and the gain loop divides by the group's own P, so its
-      // gain would be full from the first window while P still carries a few hundred slots of a
-      // tone's ripple. The shift is raised by the fill shortfall to avoid that.
-      gain_shift[g] =
-          ramp_gain_shift(qual_status_i.count[g], cfg.gain_shift, cfg.beta_k, cfg.window_log2);
+      offset_shift[g] = OG_SHIFT_W'(cfg.offset_shift) +
+          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
+      gain_shift[g] = OG_SHIFT_W'(cfg.gain_shift) +
+          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
     end
   end
 
@@ -261,8 +260,10 @@ module tic_calseq
     og_run_o.run          = at_read && loops_d != '0;
     og_run_o.groups       = loops_d;
     og_run_o.mode         = mode;
-    og_run_o.offset_shift = cfg.offset_shift;
+    og_run_o.offset_shift = offset_shift;
     og_run_o.gain_shift   = gain_shift;
+    og_run_o.offset_frac  = offset_frac_q[mode];
+    og_run_o.gain_frac    = gain_frac_q[mode];
 
     solve_req             = '0;
     solve_req.start       = at_read && solve_d != '0;
@@ -440,6 +441,9 @@ module tic_calseq
       settled_q     <= '0;
       track_count_q <= '0;
       frac_q        <= '0;
+      og_count_q    <= '0;
+      offset_frac_q <= '0;
+      gain_frac_q   <= '0;
       clear_q       <= '0;
     end else begin
       clear_q <= clear_d;
@@ -460,6 +464,9 @@ module tic_calseq
           if (track_d[g] && track_count_q[mode][g] != '1) begin
             track_count_q[mode][g] <= track_count_q[mode][g] + 1'b1;
           end
+          if (loops_d[g] && og_count_q[mode][g] != '1) begin
+            og_count_q[mode][g] <= og_count_q[mode][g] + 1'b1;
+          end
         end
       end
 
@@ -474,6 +481,14 @@ module tic_calseq
       if (writing && write_kind == 2'd2 && track_q[write_group] &&
           track_hold_q.valid[write_group]) begin
         frac_q[mode_q][write_lane] <= track_hold_q.frac[write_lane];
+      end
+
+      // Offset and gain fractions go with their write-backs, even where the port drops them
+      if (loop_write_o.valid && write_kind == 2'd0) begin
+        offset_frac_q[mode_q][write_lane] <= og_result_i.offset_frac[write_lane];
+      end
+      if (loop_write_o.valid && write_kind == 2'd1) begin
+        gain_frac_q[mode_q][write_lane] <= og_result_i.gain_frac[write_lane];
       end
 
       // Landing of a pass
@@ -508,8 +523,11 @@ module tic_calseq
           passes_q[mode][g]      <= '0;
           settled_q[mode][g]     <= '0;
           track_count_q[mode][g] <= '0;
+          og_count_q[mode][g]    <= '0;
         end
-        frac_q[mode] <= '0;
+        frac_q[mode]        <= '0;
+        offset_frac_q[mode] <= '0;
+        gain_frac_q[mode]   <= '0;
       end
     end
   end
@@ -653,6 +671,7 @@ module tic_calseq
     status_o.est_range = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.range) != '0;
     status_o.rail      = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.rail) != '0;
     status_o.acq_done  = acq_done != '0;
+    status_o.og_count  = og_count_q[mode];
   end
 
   // ASSERTIONS

@@ -71,6 +71,7 @@ module tic_csr_cal
             WORD_LEARN_PERIOD:   sel_d = CAL_LEARN_PERIOD;
             WORD_LEARN_SHIFT:    sel_d = CAL_LEARN_SHIFT;
             WORD_EST_STATUS:     sel_d = CAL_EST_STATUS;
+            WORD_OG_COUNT:       sel_d = CAL_OG_COUNT;
             default:             sel_d = CAL_NONE;
           endcase
         end
@@ -109,11 +110,13 @@ module tic_csr_cal
   // verilator lint_off UNUSEDSIGNAL // reserved bits of the register views are checked by the masks
   est_ctrl_reg_t   est_ctrl_in;
   track_gain_reg_t track_gain_in;
+  og_gain_reg_t    og_gain_in;
   // verilator lint_on UNUSEDSIGNAL
   logic            signed_half;
 
   assign est_ctrl_in = est_ctrl_reg_t'(wdata_i);
   assign track_gain_in = track_gain_reg_t'(wdata_i);
+  assign og_gain_in = og_gain_reg_t'(wdata_i);
   assign signed_half = (&wdata_i[APB_DW-1:TRACK_COEF_W-1]) || (~|wdata_i[APB_DW-1:TRACK_COEF_W-1]);
 
   function automatic logic in_range(logic [APB_DW-1:0] value, int unsigned low, int unsigned high);
@@ -140,7 +143,10 @@ module tic_csr_cal
         writable_o = ((wdata_i & ~TRACK_GAIN_MASK) == '0)
             && (track_gain_in.track_floor >= track_gain_in.track_init);
       end
-      CAL_OG_GAIN: writable_o = (wdata_i & ~OG_GAIN_MASK) == '0;
+      CAL_OG_GAIN: begin
+        writable_o = ((wdata_i & ~OG_GAIN_MASK) == '0) && (og_gain_in.offset_shift != '0) &&
+            (og_gain_in.gain_shift != '0);
+      end
       CAL_ACQ_PASSES: writable_o = ((wdata_i & ~NIBBLE_MASK) == '0) && (wdata_i != '0);
       CAL_ACQ_SETTLED: writable_o = (wdata_i & ~BYTE_MASK) == '0;
       CAL_TRIM_THRESHOLD: begin
@@ -213,6 +219,7 @@ module tic_csr_cal
           CAL_OG_GAIN: begin
             cfg_q.offset_shift <= og_gain_write.offset_shift;
             cfg_q.gain_shift   <= og_gain_write.gain_shift;
+            cfg_q.og_ramp      <= og_gain_write.og_ramp;
           end
           CAL_ACQ_PASSES:     cfg_q.acq_passes <= write_data_i[3:0];
           CAL_ACQ_SETTLED:    cfg_q.acq_settled <= write_data_i[7:0];
@@ -260,6 +267,7 @@ module tic_csr_cal
     og_gain_word = '0;
     og_gain_word.offset_shift = cfg_q.offset_shift;
     og_gain_word.gain_shift = cfg_q.gain_shift;
+    og_gain_word.og_ramp = cfg_q.og_ramp;
 
     est_status_word = '0;
     est_status_word.state_group0 = cal_status_i.state[0];
@@ -302,6 +310,7 @@ module tic_csr_cal
       CAL_LEARN_PERIOD:   read_data_o = APB_DW'(cfg_q.learn_period);
       CAL_LEARN_SHIFT:    read_data_o = APB_DW'(cfg_q.learn_shift);
       CAL_EST_STATUS:     read_data_o = est_status_word;
+      CAL_OG_COUNT:       read_data_o = {cal_status_i.og_count[1], cal_status_i.og_count[0]};
       CAL_ACQ_EST:        read_data_o = APB_DW'(cal_status_i.acq_est[lane_q]);
       CAL_WEIGHT:         read_data_o = APB_DW'(cfg_q.weight[coef_mode_q][coef_index_q]);
       CAL_FILTER:         read_data_o = APB_DW'(cfg_q.filter[coef_mode_q][coef_index_q[1:0]]);
@@ -333,6 +342,7 @@ module tic_csr_cal
       (32'(cfg_q.block_log2) >= BLOCK_LOG2_MIN) && (32'(cfg_q.block_log2) <= BLOCK_LOG2_MAX))
   `TIC_CSR_CAL_ASSERT(a_track_floor_order, cfg_q.track_floor >= cfg_q.track_init)
   `TIC_CSR_CAL_ASSERT(a_counts_nonzero, (cfg_q.acq_passes != '0) && (cfg_q.learn_period != '0))
+  `TIC_CSR_CAL_ASSERT(a_og_shifts_nonzero, (cfg_q.offset_shift != '0) && (cfg_q.gain_shift != '0))
   `TIC_CSR_CAL_ASSERT(
       a_threshold_in_range,
       (cfg_q.trim_threshold >= TRIM_THRESHOLD_MIN) && (cfg_q.trim_threshold <= TRIM_THRESHOLD_MAX))

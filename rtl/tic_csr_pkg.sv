@@ -202,7 +202,8 @@ package tic_csr_pkg;
     WORD_TRIM_THRESHOLD = 6'd16,
     WORD_LEARN_PERIOD   = 6'd17,
     WORD_LEARN_SHIFT    = 6'd18,
-    WORD_EST_STATUS     = 6'd19
+    WORD_EST_STATUS     = 6'd19,
+    WORD_OG_COUNT       = 6'd20
   } cal_word_e;
 
   // Track coefficient words of page 0x1300, selected by address bits 7 to 4
@@ -233,6 +234,7 @@ package tic_csr_pkg;
     CAL_LEARN_PERIOD,
     CAL_LEARN_SHIFT,
     CAL_EST_STATUS,
+    CAL_OG_COUNT,
     CAL_ACQ_EST,
     CAL_WEIGHT,
     CAL_FILTER
@@ -259,7 +261,9 @@ package tic_csr_pkg;
   } track_gain_reg_t;
 
   typedef struct packed {
-    logic [19:0] reserved_gain;
+    logic [11:0] reserved_ramp;
+    logic [3:0]  og_ramp;
+    logic [3:0]  reserved_gain;
     logic [3:0]  gain_shift;
     logic [3:0]  reserved_offset;
     logic [3:0]  offset_shift;
@@ -279,7 +283,7 @@ package tic_csr_pkg;
   localparam logic [APB_DW-1:0] WINDOW_MASK = 32'h0000_001f;
   localparam logic [APB_DW-1:0] HALF_MASK = 32'h0000_ffff;
   localparam logic [APB_DW-1:0] TRACK_GAIN_MASK = 32'h0000_1f1f;
-  localparam logic [APB_DW-1:0] OG_GAIN_MASK = 32'h0000_0f0f;
+  localparam logic [APB_DW-1:0] OG_GAIN_MASK = 32'h000f_0f0f;
   localparam logic [APB_DW-1:0] NIBBLE_MASK = 32'h0000_000f;
   localparam logic [APB_DW-1:0] BYTE_MASK = 32'h0000_00ff;
   localparam logic [15:0] TRIM_THRESHOLD_MIN = 16'd1048;  // 0.001 Ts
@@ -304,8 +308,9 @@ package tic_csr_pkg;
       spread: 16'd16384,
       track_init: 5'd1,
       track_floor: 5'd12,
-      offset_shift: 4'd3,
-      gain_shift: 4'd3,
+      offset_shift: 4'd1,
+      gain_shift: 4'd1,
+      og_ramp: 4'd9,
       acq_passes: 4'd3,
       acq_settled: 8'd16,
       trim_threshold: 16'd3146,

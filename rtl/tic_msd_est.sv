@@ -298,6 +298,7 @@ module tic_msd_est
   assign terms_o.update   = term_flags_q.live;
   assign terms_o.eligible = term_flags_q.eligible;
   assign terms_o.restart  = term_flags_q.restart;
+  assign terms_o.first    = term_flags_q.first;
   assign terms_o.mode     = term_flags_q.mode;
   assign terms_o.beta_k   = term_beta_k_q;
   assign terms_o.z        = late_z;

@@ -2,18 +2,19 @@
 module tic_offgain
   import tic_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  ingest_frame_t              frame_i,
-    input  coef_set_t      [BANKS-1:0] bank_i,
-    output corr_frame_t                frame_o,
-    input  tap_terms_t                 terms_i,
-    input  qual_decision_t             decision_i,
-    input  og_run_t                    run_i,
-    input  coef_set_t                  work_i,
-    output og_state_t                  state_o,     // as the last decision left it
-    output og_state_t                  snapshot_o,  // zero after a restart
-    output og_result_t                 result_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  ingest_frame_t               frame_i,
+    input  coef_set_t      [ BANKS-1:0] bank_i,
+    output corr_frame_t                 frame_o,
+    input  tap_terms_t                  terms_i,
+    input  qual_decision_t              decision_i,
+    input  og_run_t                     run_i,
+    input  coef_set_t                   work_i,
+    output og_state_t                   state_o,     // as the last decision left it
+    output og_state_t                   snapshot_o,  // zero after a restart
+    output logic           [GROUPS-1:0] taken_o,     // eligible slots in the decided window
+    output og_result_t                  result_o
 );
 
   // Evaluated for localparams only
@@ -157,12 +158,23 @@ module tic_offgain
       .snapshot_o(snapshot_o)
   );
 
+  og_win_t sums;
+
+  tic_og_win u_win (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .terms_i   (terms_i),
+      .decision_i(decision_i),
+      .held_o    (sums),
+      .taken_o   (taken_o)
+  );
+
   tic_og_loop u_loop (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .run_i   (run_i),
       .work_i  (work_i),
-      .state_i (state_o),
+      .sums_i  (sums),
       .result_o(result_o)
   );
 

@@ -1,4 +1,4 @@
-// Offset and gain loop updates of the groups that qualified, one lane per cycle.
+// Offset and gain loop updates of the groups that ran, from the held window sums, one lane per cycle.
 module tic_og_loop
   import tic_pkg::*;
 (
@@ -6,7 +6,7 @@ module tic_og_loop
     input  logic       rst_ni,
     input  og_run_t    run_i,
     input  coef_set_t  work_i,
-    input  og_state_t  state_i,
+    input  og_win_t    sums_i,
     output og_result_t result_o
 );
 
@@ -16,73 +16,122 @@ module tic_og_loop
 `endif
 
   // SCHEDULE
-  // Count 0 is the cycle after the run. The group sums take one pass over the lanes, the group
-  // scalars two cycles, and the updates a second pass through LANE_STAGES stages.
-  localparam int unsigned SCALAR_COUNT = LANES + 1;
-  localparam int unsigned LANE_COUNT = LANES + 3;
-  localparam int unsigned LANE_STAGES = 7;
-  localparam int unsigned LAST_COUNT = LANE_COUNT + LANES - 1 + LANE_STAGES;
+  // Count 0 is the cycle after the run. The first pass over the lanes sums each group, the group
+  // scalars follow in four cycles, and the second pass takes every lane through the stages below,
+  // stage k of a lane issued on count c being registered at the end of count c + k.
+  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e >>> so and f,
+  //   5 q and the low half of X, 6 q saturated and X, 7 low half of -dg, 8 -dg, 9 -dg clamped,
+  //   10 low half of Y, 11 Y.
+  // Offsets are written from stage 6 and gains from stage 11, each in the next cycle.
+  localparam int unsigned TOTAL_COUNT = LANES + 2;
+  localparam int unsigned SCALE_COUNT = LANES + 3;
+  localparam int unsigned MEAN_COUNT = LANES + 4;
+  localparam int unsigned NORM_COUNT = LANES + 5;
+  localparam int unsigned LANE_COUNT = LANES + 2;
+  localparam int unsigned LANE_STAGES = 12;
+  localparam int unsigned LAST_COUNT = LANE_COUNT + LANES + LANE_STAGES - 1;
   localparam int unsigned PHASE_W = $clog2(LAST_COUNT + 1);
 
+  localparam int unsigned ST_PICK = 0;
+  localparam int unsigned ST_RESOLVE = 1;
+  localparam int unsigned ST_SCALE = 2;
+  localparam int unsigned ST_DEV = 3;
+  localparam int unsigned ST_LOOP_GAIN = 4;
+  localparam int unsigned ST_SAT = 6;
+  localparam int unsigned ST_LEAK = 8;
+  localparam int unsigned ST_CLAMP = 9;
+  localparam int unsigned ST_GAIN_SUM = 11;
+
   // FORMATS
-  localparam int unsigned LEAK_LOG2 = ACC_FRAC - 4;  // leakage of 2^-4 of the group mean
-  localparam int unsigned LEAK_SHIFT_MAX = LEAK_LOG2 - (LANE_W - 1);
-  localparam int unsigned GAIN_NORM = ACC_FRAC + GAIN_FRAC - 1;  // 33
-  localparam int unsigned SUM_A_W = ACC_W + LANE_W;
+  localparam int unsigned MEAN_HIGH_W = WIN_MEAN_W - WIN_MEAN_LOW_W;
+  localparam int unsigned POWER_HIGH_W = WIN_POWER_W - WIN_POWER_LOW_W;
+  localparam int unsigned UP_W = 5;  // 16 - nu
+  localparam int unsigned SCALE_MAX = ACC_FRAC;
+  localparam int unsigned M1_W = SAMPLE_W + ACC_FRAC;  // M1(c) and its group mean
+  localparam int unsigned M2_W = WIN_POWER_W;  // M2(c) and Pm
+  localparam int unsigned SUM1_W = WIN_MEAN_W + LANE_W;
+  localparam int unsigned SUM2_W = WIN_POWER_W + LANE_W;
+  localparam int unsigned SUM1_LOW_W = SUM1_W / 2;
+  localparam int unsigned SUM2_LOW_W = SUM2_W / 2;
+  localparam int unsigned SCALED1_W = M1_W + LANE_W;
+  localparam int unsigned SCALED2_W = M2_W + LANE_W;
   localparam int unsigned SUM_O_W = OFFSET_W + LANE_W;
   localparam int unsigned SUM_G_W = GAIN_W + LANE_W;
+  localparam int unsigned LEAK_LOG2 = ACC_FRAC - 4;  // leakage of 2^-4 of the group mean
+  localparam int unsigned LEAK_SHIFT_MAX = LEAK_LOG2 - (LANE_W - 1);
   localparam int unsigned LEAK_O_W = SUM_O_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAK_G_W = SUM_G_W + LEAK_SHIFT_MAX;
-  localparam int unsigned DEV_W = ACC_W + 1;  // e(c) and f(c)
-  localparam int unsigned DO_W = DEV_W + 1;
-  localparam int unsigned OFFSET_SUM_W = DO_W - ACC_FRAC + 2;
-  localparam int unsigned Q_W = DEV_W + GAIN_NORM;
-  localparam int unsigned Q_SAT_W = GAIN_NORM + 3;  // exact, see below
-  localparam int unsigned DG_W = Q_SAT_W + 2;
-  localparam int unsigned DG_CLAMP_W = GAIN_NORM + 2;
-  localparam int unsigned GAIN_SUM_W = GAIN_NORM - ACC_FRAC + 2;
-  localparam int unsigned LEAD_W = $clog2(ACC_W);
+  localparam int unsigned LEAD_W = $clog2(M2_W);
+  localparam int unsigned NORM_W = 7;  // lambda + gs
+  localparam int unsigned E_W = M1_W + 1;
+  localparam int unsigned F_W = M2_W + 1;
+  localparam int unsigned F_LOW_W = WIN_POWER_LOW_W;
+  localparam int unsigned GAIN_NORM = ACC_FRAC + GAIN_FRAC - 1;  // 33
+  localparam int unsigned Q_W = F_W + GAIN_NORM;
+  localparam int unsigned Q_SAT_W = GAIN_NORM + 2;
+  localparam int unsigned R_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
+  localparam int unsigned R_LOW_W = R_W / 2;
+  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped to +-2^32
+  localparam int unsigned SPLIT_W = OG_FRAC_W;  // low half of X(c) and Y(c)
+  localparam int unsigned BASE_O_W = OFFSET_W + OG_FRAC_W;
+  localparam int unsigned BL_W = BASE_O_W + 1;
+  localparam int unsigned TO_W = E_W + 1;
+  localparam int unsigned BASE_G_W = GAIN_W + OG_FRAC_W;
+  localparam int unsigned TG_W = RC_W + 1;
 
   typedef logic [PHASE_W-1:0] phase_t;
-  typedef logic signed [DEV_W-1:0] dev_t;
-  typedef logic signed [Q_SAT_W-1:0] q_sat_t;
-  typedef logic signed [DG_CLAMP_W-1:0] dg_clamp_t;
-  typedef logic signed [OFFSET_SUM_W-1:0] offset_sum_t;
-  typedef logic signed [GAIN_SUM_W-1:0] gain_sum_t;
-  typedef logic signed [SUM_A_W-1:0] sum_mean_t;
+  typedef logic [UP_W-1:0] up_t;
+  typedef logic signed [M1_W-1:0] m1_t;
+  typedef logic [M2_W-1:0] m2_t;
+  typedef logic signed [SUM1_W-1:0] sum1_t;
+  typedef logic signed [SUM1_W-SUM1_LOW_W-1:0] sum1_high_t;
+  typedef logic signed [SCALED1_W-1:0] scaled1_t;
+  typedef logic signed [SUM1_W+SCALE_MAX-1:0] scaled1_wide_t;
   typedef logic signed [SUM_O_W-1:0] sum_offset_t;
   typedef logic signed [SUM_G_W-1:0] sum_gain_t;
   typedef logic signed [LEAK_O_W-1:0] leak_offset_t;
   typedef logic signed [LEAK_G_W-1:0] leak_gain_t;
+  typedef logic signed [BASE_O_W-1:0] base_offset_t;
+  typedef logic signed [BASE_G_W-1:0] base_gain_t;
+  typedef logic signed [TO_W-1:0] offset_sum_t;
+  typedef logic signed [TG_W-1:0] gain_sum_t;
+  typedef logic signed [R_W-1:0] r_t;
+  typedef logic signed [RC_W-1:0] rc_t;
+  typedef logic signed [Q_SAT_W-1:0] q_sat_t;
 
+  // X(c) and Y(c) are kept as X + 2^15 and Y + 2^15, so the rounded value is the upper part and
+  // the fraction is the lower 16 bits with the top bit inverted.
+  localparam offset_sum_t OFFSET_SUM_MAX =
+      offset_sum_t'(((1 << (OFFSET_W - 1)) - 1) * (1 << OG_FRAC_W) + (1 << (OG_FRAC_W - 1)));
+  localparam offset_sum_t OFFSET_SUM_MIN =
+      -offset_sum_t'((1 << (OFFSET_W - 1 + OG_FRAC_W)) - (1 << (OG_FRAC_W - 1)));
+  localparam gain_sum_t GAIN_SUM_MAX =
+      (gain_sum_t'(1) <<< (GAIN_W - 1 + OG_FRAC_W)) - gain_sum_t'(1 << (OG_FRAC_W - 1));
+  localparam gain_sum_t GAIN_SUM_MIN =
+      -(gain_sum_t'(1) <<< (GAIN_W - 1 + OG_FRAC_W)) + gain_sum_t'(1 << (OG_FRAC_W - 1));
   localparam q_sat_t Q_SAT_MAX = {1'b0, {(Q_SAT_W - 1) {1'b1}}};
   localparam q_sat_t Q_SAT_MIN = {1'b1, {(Q_SAT_W - 1) {1'b0}}};
-  localparam dg_clamp_t DG_MAX = dg_clamp_t'(1) <<< GAIN_NORM;
-  localparam dg_clamp_t DG_MIN = -DG_MAX;
-  localparam offset_sum_t OFFSET_MAX = offset_sum_t'((1 << (OFFSET_W - 1)) - 1);
-  localparam offset_sum_t OFFSET_MIN = -offset_sum_t'(1 << (OFFSET_W - 1));
-  localparam gain_sum_t GAIN_MAX = gain_sum_t'((1 << (GAIN_W - 1)) - 1);
-  localparam gain_sum_t GAIN_MIN = -gain_sum_t'(1 << (GAIN_W - 1));
-
-  // Round-to-nearest-even carry of x / 2^16: above half, or exactly half with an odd quotient
-  function automatic logic round_even(input logic [ACC_FRAC:0] low);
-    return low[ACC_FRAC-1] && (low[ACC_FRAC] || |low[ACC_FRAC-2:0]);
-  endfunction
+  localparam rc_t RC_MAX = rc_t'(1) <<< (GAIN_NORM - 1);
+  localparam rc_t RC_MIN = -RC_MAX;
 
   // CONTROL
-  logic                      busy_q;
-  phase_t                    count_q;
-  logic                      dual_q;
-  logic    [GROUPS-1:0]      groups_q;
-  logic    [       3:0]      offset_shift_q;
-  logic    [GROUPS-1:0][3:0] gain_shift_q;
-  offset_t [ LANES-1:0]      work_offset_q;
-  gain_t   [ LANES-1:0]      work_gain_q;
-  logic    [       2:0]      kappa;
-  logic    [       3:0]      leak_shift;
-  logic                      sum_issue;
-  logic                      lane_issue;
-  logic    [LANE_W-1:0]      lane_index;
+  logic                   busy_q;
+  phase_t                 count_q;
+  logic                   dual_q;
+  logic      [GROUPS-1:0] groups_q;
+  og_shift_t [GROUPS-1:0] offset_shift_q;
+  og_shift_t [GROUPS-1:0] gain_shift_q;
+  up_t       [GROUPS-1:0] up_q;
+  offset_t   [ LANES-1:0] work_offset_q;
+  gain_t     [ LANES-1:0] work_gain_q;
+  og_frac_t  [ LANES-1:0] offset_frac_q;
+  og_frac_t  [ LANES-1:0] gain_frac_q;
+  up_t       [GROUPS-1:0] up;
+  logic      [       2:0] kappa;
+  logic      [       3:0] leak_shift;
+  logic                   sum_issue;
+  logic                   lane_issue;
+  logic      [LANE_W-1:0] lane_index;
 
   assign kappa = dual_q ? 3'(LANE_W - 1) : 3'(LANE_W);
   assign leak_shift = 4'(LEAK_LOG2) - 4'(kappa);
@@ -91,7 +140,24 @@ module tic_og_loop
       count_q < phase_t'(LANE_COUNT + LANES);
   assign lane_index = sum_issue ? count_q[LANE_W-1:0] : LANE_W'(count_q - phase_t'(LANE_COUNT));
 
-  // The working set is sampled in the run cycle, the read point.
+  // nu = bitlen(N - 1) and the scale 2^(16 - nu) of each group, from N of the held window
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      win_count_t below;
+      below = sums_i.count[group] - win_count_t'(1);
+      up[group] = up_t'(SCALE_MAX);
+      for (int unsigned bit_index = 0; bit_index < WIN_COUNT_W; bit_index++) begin
+        if (below[bit_index]) begin
+          up[group] = up_t'(SCALE_MAX - 1 - bit_index);
+        end
+      end
+      if (sums_i.count[group] == '0) begin
+        up[group] = up_t'(SCALE_MAX);
+      end
+    end
+  end
+
+  // The working set, the fractions and the scales are sampled in the run cycle, the read point.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q         <= 1'b0;
@@ -100,6 +166,7 @@ module tic_og_loop
       groups_q       <= '0;
       offset_shift_q <= '0;
       gain_shift_q   <= '0;
+      up_q           <= '0;
     end else if (run_i.run) begin
       busy_q         <= 1'b1;
       count_q        <= '0;
@@ -107,6 +174,7 @@ module tic_og_loop
       groups_q       <= run_i.groups;
       offset_shift_q <= run_i.offset_shift;
       gain_shift_q   <= run_i.gain_shift;
+      up_q           <= up;
     end else if (busy_q) begin
       busy_q  <= count_q != phase_t'(LAST_COUNT);
       count_q <= count_q + phase_t'(1);
@@ -119,77 +187,148 @@ module tic_og_loop
         work_offset_q[lane] <= work_i[lane].offset;
         work_gain_q[lane]   <= work_i[lane].gain;
       end
+      offset_frac_q <= run_i.offset_frac;
+      gain_frac_q   <= run_i.gain_frac;
     end
   end
 
   // LANE SELECT
-  // Both passes read the committed state and the sampled working set through one multiplexer.
-  acc_signed_t              pick_mean_q;
-  acc_t                     pick_power_q;
-  offset_t                  pick_offset_q;
-  gain_t                    pick_gain_q;
-  logic                     pick_group_q;
-  logic                     pick_sum_q;
-  logic                     pick_lane_q;
-  logic        [LANE_W-1:0] pick_index_q;
+  // Both passes read the held sums and the sampled values through one multiplexer.
+  win_mean_t                                  pick_mean_q;
+  win_power_t                                 pick_power_q;
+  base_offset_t                               pick_base_offset_q;
+  base_gain_t                                 pick_base_gain_q;
+  logic                                       pick_sum_q;
+  logic         [LANE_STAGES-1:0]             stage_valid_q;
+  logic         [LANE_STAGES-1:0]             stage_group_q;
+  logic         [LANE_STAGES-1:0][LANE_W-1:0] stage_index_q;
+  logic                                       issue_group;
+
+  assign issue_group = dual_q && lane_index[LANE_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_sum_q  <= 1'b0;
-      pick_lane_q <= 1'b0;
+      pick_sum_q    <= 1'b0;
+      stage_valid_q <= '0;
     end else begin
-      pick_sum_q  <= sum_issue;
-      pick_lane_q <= lane_issue;
+      pick_sum_q    <= sum_issue;
+      stage_valid_q <= {stage_valid_q[LANE_STAGES-2:0], lane_issue};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pick_mean_q   <= state_i.mean[lane_index];
-    pick_power_q  <= state_i.power[lane_index];
-    pick_offset_q <= work_offset_q[lane_index];
-    pick_gain_q   <= work_gain_q[lane_index];
-    pick_group_q  <= dual_q && lane_index[LANE_W-1];
-    pick_index_q  <= lane_index;
+    pick_mean_q <= sums_i.mean[lane_index];
+    pick_power_q <= sums_i.power[lane_index];
+    stage_group_q <= {stage_group_q[LANE_STAGES-2:0], issue_group};
+    stage_index_q <= {stage_index_q[LANE_STAGES-2:0], lane_index};
+
+    // o 2^16 + fo + 2^15 and g 2^16 + fg + 2^15
+    pick_base_offset_q <= {
+      work_offset_q[lane_index],
+      ~offset_frac_q[lane_index][OG_FRAC_W-1],
+      offset_frac_q[lane_index][OG_FRAC_W-2:0]
+    };
+    pick_base_gain_q <= {
+      work_gain_q[lane_index],
+      ~gain_frac_q[lane_index][OG_FRAC_W-1],
+      gain_frac_q[lane_index][OG_FRAC_W-2:0]
+    };
+  end
+
+  // RESOLVE
+  logic signed [ WIN_MEAN_W-1:0] resolved_mean_q;  // W1(c)
+  logic        [WIN_POWER_W-1:0] resolved_power_q;  // W2(c)
+  logic                          resolved_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_sum_q <= 1'b0;
+    end else begin
+      resolved_sum_q <= pick_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    resolved_mean_q  <= {pick_mean_q.high + MEAN_HIGH_W'(pick_mean_q.carry), pick_mean_q.low};
+    resolved_power_q <= {pick_power_q.high + POWER_HIGH_W'(pick_power_q.carry), pick_power_q.low};
   end
 
   // GROUP SUMS
-  sum_mean_t   [GROUPS-1:0]              sum_mean_q;
-  logic        [GROUPS-1:0][SUM_A_W-1:0] sum_power_q;
-  sum_offset_t [GROUPS-1:0]              sum_offset_q;
-  sum_gain_t   [GROUPS-1:0]              sum_gain_q;
+  // Two short adders each, with the carry of the low half added one lane later.
+  logic        [  GROUPS-1:0][       SUM1_LOW_W-1:0] sum_mean_low_q;
+  sum1_high_t  [  GROUPS-1:0]                        sum_mean_high_q;
+  logic        [  GROUPS-1:0]                        sum_mean_carry_q;
+  logic        [  GROUPS-1:0][       SUM2_LOW_W-1:0] sum_power_low_q;
+  logic        [  GROUPS-1:0][SUM2_W-SUM2_LOW_W-1:0] sum_power_high_q;
+  logic        [  GROUPS-1:0]                        sum_power_carry_q;
+  sum_offset_t [  GROUPS-1:0]                        sum_offset_q;
+  sum_gain_t   [  GROUPS-1:0]                        sum_gain_q;
+  logic        [SUM1_LOW_W:0]                        mean_low_next;
+  logic        [SUM2_LOW_W:0]                        power_low_next;
+
+  assign mean_low_next = {1'b0, sum_mean_low_q[stage_group_q[ST_RESOLVE]]} +
+      {1'b0, resolved_mean_q[SUM1_LOW_W-1:0]};
+  assign power_low_next = {1'b0, sum_power_low_q[stage_group_q[ST_RESOLVE]]} +
+      {1'b0, resolved_power_q[SUM2_LOW_W-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (run_i.run) begin
-      sum_mean_q   <= '0;
-      sum_power_q  <= '0;
-      sum_offset_q <= '0;
-      sum_gain_q   <= '0;
-    end else if (pick_sum_q) begin
-      sum_mean_q[pick_group_q]   <= sum_mean_q[pick_group_q] + SUM_A_W'(pick_mean_q);
-      sum_power_q[pick_group_q]  <= sum_power_q[pick_group_q] + SUM_A_W'(pick_power_q);
-      sum_offset_q[pick_group_q] <= sum_offset_q[pick_group_q] + SUM_O_W'(pick_offset_q);
-      sum_gain_q[pick_group_q]   <= sum_gain_q[pick_group_q] + SUM_G_W'(pick_gain_q);
+      sum_mean_low_q    <= '0;
+      sum_mean_high_q   <= '0;
+      sum_mean_carry_q  <= '0;
+      sum_power_low_q   <= '0;
+      sum_power_high_q  <= '0;
+      sum_power_carry_q <= '0;
+      sum_offset_q      <= '0;
+      sum_gain_q        <= '0;
+    end else if (resolved_sum_q) begin
+      sum_mean_low_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W-1:0];
+      sum_mean_carry_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W];
+      sum_mean_high_q[stage_group_q[ST_RESOLVE]] <= sum_mean_high_q[stage_group_q[ST_RESOLVE]] +
+          (SUM1_W - SUM1_LOW_W)'($signed(
+          resolved_mean_q[WIN_MEAN_W-1:SUM1_LOW_W]
+      )) + (SUM1_W - SUM1_LOW_W)'(sum_mean_carry_q[stage_group_q[ST_RESOLVE]]);
+      sum_power_low_q[stage_group_q[ST_RESOLVE]] <= power_low_next[SUM2_LOW_W-1:0];
+      sum_power_carry_q[stage_group_q[ST_RESOLVE]] <= power_low_next[SUM2_LOW_W];
+      sum_power_high_q[stage_group_q[ST_RESOLVE]] <= sum_power_high_q[stage_group_q[ST_RESOLVE]] +
+          (SUM2_W - SUM2_LOW_W)'(resolved_power_q[WIN_POWER_W-1:SUM2_LOW_W]) +
+          (SUM2_W - SUM2_LOW_W)'(sum_power_carry_q[stage_group_q[ST_RESOLVE]]);
+    end
+    if (pick_sum_q) begin
+      sum_offset_q[stage_group_q[ST_PICK]] <= sum_offset_q[stage_group_q[ST_PICK]] +
+          SUM_O_W'(pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]);
+      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] +
+          SUM_G_W'(pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]);
     end
   end
 
   // GROUP SCALARS
-  // Mean of A, mean power Pm, both leakage terms, then the leading one of Pm.
-  acc_signed_t  [GROUPS-1:0]              mean_avg_q;
-  acc_t         [GROUPS-1:0]              power_avg_q;
-  leak_offset_t [GROUPS-1:0]              leak_offset_q;
-  leak_gain_t   [GROUPS-1:0]              leak_gain_q;
-  logic         [GROUPS-1:0][        5:0] norm_shift_q;  // lambda + GAIN_SHIFT
-  logic         [GROUPS-1:0]              power_zero_q;
-  sum_mean_t    [GROUPS-1:0]              mean_avg_wide;
-  logic         [GROUPS-1:0][SUM_A_W-1:0] power_avg_wide;
-  logic         [GROUPS-1:0][ LEAD_W-1:0] lead;
+  // Totals, then the sums of M1 and M2, then their group means and the leakage terms, then the
+  // leading one of Pm.
+  sum1_t         [GROUPS-1:0]                       total_mean_q;
+  logic          [GROUPS-1:0][          SUM2_W-1:0] total_power_q;
+  scaled1_t      [GROUPS-1:0]                       scaled_mean_q;
+  logic          [GROUPS-1:0][       SCALED2_W-1:0] scaled_power_q;
+  m1_t           [GROUPS-1:0]                       mean_avg_q;
+  m2_t           [GROUPS-1:0]                       power_avg_q;  // Pm
+  leak_offset_t  [GROUPS-1:0]                       leak_offset_q;
+  leak_gain_t    [GROUPS-1:0]                       leak_gain_q;
+  logic          [GROUPS-1:0][          NORM_W-1:0] norm_shift_q;  // lambda + gs
+  logic          [GROUPS-1:0]                       power_zero_q;
+  scaled1_wide_t [GROUPS-1:0]                       scaled_mean_wide;
+  logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_power_wide;
+  scaled1_t      [GROUPS-1:0]                       mean_avg_wide;
+  logic          [GROUPS-1:0][       SCALED2_W-1:0] power_avg_wide;
+  logic          [GROUPS-1:0][          LEAD_W-1:0] lead;
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      mean_avg_wide[group]  = sum_mean_q[group] >>> kappa;
-      power_avg_wide[group] = sum_power_q[group] >> kappa;
-      lead[group]           = '0;
-      for (int unsigned position = 0; position < ACC_W; position++) begin
+      scaled_mean_wide[group] = (SUM1_W + SCALE_MAX)'(total_mean_q[group]) <<< up_q[group];
+      scaled_power_wide[group] = (SUM2_W + SCALE_MAX)'(total_power_q[group]) << up_q[group];
+      mean_avg_wide[group] = scaled_mean_q[group] >>> kappa;
+      power_avg_wide[group] = scaled_power_q[group] >> kappa;
+      lead[group] = '0;
+      for (int unsigned position = 0; position < M2_W; position++) begin
         if (power_avg_q[group][position]) begin
           lead[group] = LEAD_W'(position);
         end
@@ -198,166 +337,212 @@ module tic_og_loop
   end
 
   always_ff @(posedge clk_i) begin
-    if (busy_q && count_q == phase_t'(SCALAR_COUNT)) begin
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        mean_avg_q[group]    <= mean_avg_wide[group][ACC_W-1:0];
-        power_avg_q[group]   <= power_avg_wide[group][ACC_W-1:0];
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (busy_q && count_q == phase_t'(TOTAL_COUNT)) begin
+        total_mean_q[group] <= {
+          sum_mean_high_q[group] + (SUM1_W - SUM1_LOW_W)'(sum_mean_carry_q[group]),
+          sum_mean_low_q[group]
+        };
+        total_power_q[group] <= {
+          sum_power_high_q[group] + (SUM2_W - SUM2_LOW_W)'(sum_power_carry_q[group]),
+          sum_power_low_q[group]
+        };
+      end
+      if (busy_q && count_q == phase_t'(SCALE_COUNT)) begin
+        scaled_mean_q[group]  <= scaled_mean_wide[group][SCALED1_W-1:0];
+        scaled_power_q[group] <= scaled_power_wide[group][SCALED2_W-1:0];
+      end
+      if (busy_q && count_q == phase_t'(MEAN_COUNT)) begin
+        mean_avg_q[group]    <= mean_avg_wide[group][M1_W-1:0];
+        power_avg_q[group]   <= power_avg_wide[group][M2_W-1:0];
         leak_offset_q[group] <= leak_offset_t'(sum_offset_q[group]) <<< leak_shift;
         leak_gain_q[group]   <= leak_gain_t'(sum_gain_q[group]) <<< leak_shift;
       end
-    end
-    if (busy_q && count_q == phase_t'(SCALAR_COUNT + 1)) begin
-      for (int unsigned group = 0; group < GROUPS; group++) begin
-        norm_shift_q[group] <= lead[group] + 6'(gain_shift_q[group]);
+      if (busy_q && count_q == phase_t'(NORM_COUNT)) begin
+        norm_shift_q[group] <= NORM_W'(lead[group]) + NORM_W'(gain_shift_q[group]);
         power_zero_q[group] <= power_avg_q[group] == '0;
       end
     end
   end
 
   // LANE UPDATES
-  logic        [LANE_STAGES-2:0]             stage_valid_q;
-  logic        [LANE_STAGES-2:0]             stage_group_q;
-  logic        [LANE_STAGES-2:0][LANE_W-1:0] stage_index_q;
-  offset_t     [            2:0]             stage_offset_q;
-  gain_t       [LANE_STAGES-2:0]             stage_gain_q;
-  dev_t                                      mean_dev_q;  // e(c)
-  dev_t                                      power_dev_q;  // f(c)
-  dev_t                                      mean_dev_scaled_q;
-  logic signed [        Q_W-1:0]             power_dev_scaled_q;  // q(c)
-  logic signed [        Q_W-1:0]             power_dev_scaled;
-  logic signed [       DO_W-1:0]             offset_delta_q;  // do(c)
-  q_sat_t                                    power_dev_sat_q;
-  logic signed [       DG_W-1:0]             gain_delta_q;
-  offset_sum_t                               offset_sum_q;
-  logic signed [       DG_W-1:0]             gain_delta;
-  dg_clamp_t                                 gain_delta_clamp_q;  // dg(c)
-  offset_t                                   offset_new_q;
-  gain_sum_t                                 gain_sum_q;
+  m1_t                                 mean_scaled_q;  // M1(c)
+  m2_t                                 power_scaled_q;  // M2(c)
+  logic signed  [             E_W-1:0] mean_dev_q;  // e(c)
+  logic         [           F_LOW_W:0] power_dev_low_q;
+  logic         [    M2_W-F_LOW_W-1:0] power_high_q;
+  logic         [    M2_W-F_LOW_W-1:0] power_avg_high_q;
+  logic signed  [            BL_W-1:0] base_leak_q;  // o 2^16 + fo + 2^15 - leakage
+  logic signed  [             E_W-1:0] mean_dev_shifted_q;
+  logic signed  [             F_W-1:0] power_dev_q;  // f(c)
+  logic signed  [            BL_W-1:0] base_leak_delay_q;
+  logic signed  [             Q_W-1:0] power_dev_scaled_q;  // q(c)
+  logic         [           SPLIT_W:0] offset_low_q;
+  logic signed  [    BL_W-SPLIT_W-1:0] offset_base_high_q;
+  logic signed  [     E_W-SPLIT_W-1:0] offset_dev_high_q;
+  q_sat_t                              power_dev_sat_q;
+  offset_sum_t                         offset_sum_q;  // X(c) + 2^15
+  logic         [           R_LOW_W:0] leak_low_q;
+  logic signed  [ Q_SAT_W-R_LOW_W-1:0] leak_q_high_q;
+  logic signed  [LEAK_G_W-R_LOW_W-1:0] leak_g_high_q;
+  r_t                                  gain_neg_q;  // -dg(c)
+  rc_t                                 gain_neg_clamp_q;
+  logic         [           SPLIT_W:0] gain_low_q;
+  logic signed  [BASE_G_W-SPLIT_W-1:0] gain_base_high_q;
+  logic signed  [    RC_W-SPLIT_W-1:0] gain_neg_high_q;
+  gain_sum_t                           gain_sum_q;  // Y(c) + 2^15
+  logic         [ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
+  base_offset_t [ ST_SCALE:ST_RESOLVE] base_offset_q;
+  base_gain_t   [ ST_CLAMP:ST_RESOLVE] base_gain_q;
+  logic signed  [    M1_W+SCALE_MAX:0] mean_scaled_wide;
+  logic         [  M2_W+SCALE_MAX-1:0] power_scaled_wide;
+  logic         [      M2_W-F_LOW_W:0] power_dev_high;
+  logic signed  [             Q_W-1:0] power_dev_scaled;
+  logic signed  [    TO_W-SPLIT_W-1:0] offset_high;
+  logic signed  [     R_W-R_LOW_W-1:0] leak_high;
+  logic signed  [    TG_W-SPLIT_W-1:0] gain_high;
+  logic                                power_dev_fits;
+  offset_sum_t                         offset_clamped;
+  gain_sum_t                           gain_clamped;
+  rc_t                                 gain_neg_clamp;
 
-  // f 2^33 >>> (lambda + GAIN_SHIFT) is f >>> h for h >= 0 and f << -h otherwise.
+  // M1 and M2 fit their formats, because W1 and W2 sum at most 2^nu values.
+  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< up_q[stage_group_q[ST_RESOLVE]];
+  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << up_q[stage_group_q[ST_RESOLVE]];
+
+  assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
+      (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
+
+  // f 2^33 >>> (lambda + gs) is f >>> h for h >= 0 and f << -h otherwise.
   assign power_dev_scaled = $signed(
       {power_dev_q, {GAIN_NORM{1'b0}}}
-  ) >>> norm_shift_q[stage_group_q[0]];
-  assign gain_delta = -DG_W'(power_dev_sat_q) - DG_W'(leak_gain_q[stage_group_q[2]]);
+  ) >>> norm_shift_q[stage_group_q[ST_LOOP_GAIN]];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
+  assign power_dev_fits = power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '0 ||
+      power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '1;
+
+  assign offset_high = (TO_W - SPLIT_W)'(offset_base_high_q) +
+      (TO_W - SPLIT_W)'(offset_dev_high_q) + (TO_W - SPLIT_W)'(offset_low_q[SPLIT_W]);
+  assign leak_high = (R_W - R_LOW_W)'(leak_q_high_q) + (R_W - R_LOW_W)'(leak_g_high_q) +
+      (R_W - R_LOW_W)'(leak_low_q[R_LOW_W]);
+  assign gain_high = (TG_W - SPLIT_W)'(gain_base_high_q) + (TG_W - SPLIT_W)'(gain_neg_high_q) +
+      (TG_W - SPLIT_W)'(gain_low_q[SPLIT_W]);
+
+  always_comb begin
+    if (offset_sum_q > OFFSET_SUM_MAX) begin
+      offset_clamped = OFFSET_SUM_MAX;
+    end else if (offset_sum_q < OFFSET_SUM_MIN) begin
+      offset_clamped = OFFSET_SUM_MIN;
     end else begin
-      stage_valid_q <= {stage_valid_q[LANE_STAGES-3:0], pick_lane_q};
+      offset_clamped = offset_sum_q;
+    end
+
+    // Clamping -dg to +-2^32 rather than 2^33 gives the same Y(c) after its own clamp, because
+    // g 2^16 + fg lies within +-(2^31 + 2^15).
+    if (gain_neg_q > R_W'(RC_MAX)) begin
+      gain_neg_clamp = RC_MAX;
+    end else if (gain_neg_q < R_W'(RC_MIN)) begin
+      gain_neg_clamp = RC_MIN;
+    end else begin
+      gain_neg_clamp = gain_neg_q[RC_W-1:0];
+    end
+
+    if (keep_q[ST_GAIN_SUM]) begin
+      gain_clamped = gain_sum_q;
+    end else if (gain_sum_q > GAIN_SUM_MAX) begin
+      gain_clamped = GAIN_SUM_MAX;
+    end else if (gain_sum_q < GAIN_SUM_MIN) begin
+      gain_clamped = GAIN_SUM_MIN;
+    end else begin
+      gain_clamped = gain_sum_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage_group_q <= {stage_group_q[LANE_STAGES-3:0], pick_group_q};
-    stage_index_q <= {stage_index_q[LANE_STAGES-3:0], pick_index_q};
-    stage_offset_q <= {stage_offset_q[1:0], pick_offset_q};
-    stage_gain_q <= {stage_gain_q[LANE_STAGES-3:0], pick_gain_q};
+    base_offset_q <= {base_offset_q[ST_SCALE-1:ST_RESOLVE], pick_base_offset_q};
+    base_gain_q <= {base_gain_q[ST_CLAMP-1:ST_RESOLVE], pick_base_gain_q};
 
-    // Deviations from the group means
-    mean_dev_q <= dev_t'(pick_mean_q) - dev_t'(mean_avg_q[pick_group_q]);
-    power_dev_q <= $signed({1'b0, pick_power_q}) - $signed({1'b0, power_avg_q[pick_group_q]});
+    // Scale
+    mean_scaled_q <= mean_scaled_wide[M1_W-1:0];
+    power_scaled_q <= power_scaled_wide[M2_W-1:0];
+
+    // Deviations from the group means, and the offset base less its leakage
+    mean_dev_q <= E_W'(mean_scaled_q) - E_W'(mean_avg_q[stage_group_q[ST_SCALE]]);
+    power_dev_low_q <= {1'b0, power_scaled_q[F_LOW_W-1:0]} -
+        {1'b0, power_avg_q[stage_group_q[ST_SCALE]][F_LOW_W-1:0]};
+    power_high_q <= power_scaled_q[M2_W-1:F_LOW_W];
+    power_avg_high_q <= power_avg_q[stage_group_q[ST_SCALE]][M2_W-1:F_LOW_W];
+    base_leak_q <= BL_W'(base_offset_q[ST_SCALE]) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
 
     // Loop gains
-    mean_dev_scaled_q <= mean_dev_q >>> offset_shift_q;
+    mean_dev_shifted_q <= mean_dev_q >>> offset_shift_q[stage_group_q[ST_DEV]];
+    power_dev_q <= {power_dev_high, power_dev_low_q[F_LOW_W-1:0]};
+    base_leak_delay_q <= base_leak_q;
+
+    // q(c), low half of X(c) + 2^15
     power_dev_scaled_q <= power_dev_scaled;
+    offset_low_q <= {1'b0, base_leak_delay_q[SPLIT_W-1:0]} +
+        {1'b0, mean_dev_shifted_q[SPLIT_W-1:0]};
+    offset_base_high_q <= base_leak_delay_q[BL_W-1:SPLIT_W];
+    offset_dev_high_q <= mean_dev_shifted_q[E_W-1:SPLIT_W];
 
-    // Leakage. q(c) is held within +-2^35, which leaves dg(c) unchanged, because the leakage is
-    // below 2^31 and dg(c) is clamped to +-2^33.
-    offset_delta_q <= DO_W'(mean_dev_scaled_q) - DO_W'(leak_offset_q[stage_group_q[1]]);
-    if (power_dev_scaled_q > Q_W'(Q_SAT_MAX)) begin
-      power_dev_sat_q <= Q_SAT_MAX;
-    end else if (power_dev_scaled_q < Q_W'(Q_SAT_MIN)) begin
-      power_dev_sat_q <= Q_SAT_MIN;
-    end else begin
+    // q(c) is held within +-2^34, which leaves the clamped -dg(c) unchanged, because the leakage is
+    // below 2^31.
+    if (power_dev_fits) begin
       power_dev_sat_q <= power_dev_scaled_q[Q_SAT_W-1:0];
-    end
-
-    // Offset rounding, gain delta
-    offset_sum_q <= offset_sum_t'(stage_offset_q[2]) + offset_sum_t'($signed(
-        offset_delta_q[DO_W-1:ACC_FRAC]
-    )) + offset_sum_t'(round_even(
-        offset_delta_q[ACC_FRAC:0]
-    ));
-    gain_delta_q <= gain_delta;
-
-    // Offset clamp, gain delta clamp
-    if (offset_sum_q > OFFSET_MAX) begin
-      offset_new_q <= OFFSET_MAX[OFFSET_W-1:0];
-    end else if (offset_sum_q < OFFSET_MIN) begin
-      offset_new_q <= OFFSET_MIN[OFFSET_W-1:0];
     end else begin
-      offset_new_q <= offset_sum_q[OFFSET_W-1:0];
+      power_dev_sat_q <= power_dev_scaled_q[Q_W-1] ? Q_SAT_MIN : Q_SAT_MAX;
     end
-    if (gain_delta_q > DG_W'(DG_MAX)) begin
-      gain_delta_clamp_q <= DG_MAX;
-    end else if (gain_delta_q < DG_W'(DG_MIN)) begin
-      gain_delta_clamp_q <= DG_MIN;
-    end else begin
-      gain_delta_clamp_q <= gain_delta_q[DG_CLAMP_W-1:0];
-    end
+    offset_sum_q <= {offset_high, offset_low_q[SPLIT_W-1:0]};
 
-    // Gain rounding
-    gain_sum_q <= gain_sum_t'(stage_gain_q[4]) + gain_sum_t'($signed(
-        gain_delta_clamp_q[DG_CLAMP_W-1:ACC_FRAC]
-    )) + gain_sum_t'(round_even(
-        gain_delta_clamp_q[ACC_FRAC:0]
-    ));
+    // q(c) plus the leakage
+    leak_low_q <= {1'b0, power_dev_sat_q[R_LOW_W-1:0]} +
+        {1'b0, leak_gain_q[stage_group_q[ST_SAT]][R_LOW_W-1:0]};
+    leak_q_high_q <= power_dev_sat_q[Q_SAT_W-1:R_LOW_W];
+    leak_g_high_q <= leak_gain_q[stage_group_q[ST_SAT]][LEAK_G_W-1:R_LOW_W];
+    gain_neg_q <= {leak_high, leak_low_q[R_LOW_W-1:0]};
+
+    // -dg(c) clamped, zero when Pm is zero
+    keep_q[ST_CLAMP] <= power_zero_q[stage_group_q[ST_LEAK]];
+    keep_q[ST_CLAMP+1] <= keep_q[ST_CLAMP];
+    keep_q[ST_GAIN_SUM] <= keep_q[ST_CLAMP+1];
+    gain_neg_clamp_q <= power_zero_q[stage_group_q[ST_LEAK]] ? '0 : gain_neg_clamp;
+
+    // Y(c) + 2^15 = g 2^16 + fg + 2^15 - (-dg)
+    gain_low_q <= {1'b0, base_gain_q[ST_CLAMP][SPLIT_W-1:0]} +
+        {1'b0, ~gain_neg_clamp_q[SPLIT_W-1:0]} + (SPLIT_W + 1)'(1);
+    gain_base_high_q <= base_gain_q[ST_CLAMP][BASE_G_W-1:SPLIT_W];
+    gain_neg_high_q <= ~gain_neg_clamp_q[RC_W-1:SPLIT_W];
+    gain_sum_q <= {gain_high, gain_low_q[SPLIT_W-1:0]};
   end
 
   // RESULT
   // Cleared at the run, so lanes of the groups that did not run read 0.
   og_result_t result_q;
-  offset_t    offset_new_delay_q;
-  gain_t      gain_new;
-
-  always_comb begin
-    if (power_zero_q[stage_group_q[LANE_STAGES-2]]) begin
-      gain_new = stage_gain_q[LANE_STAGES-2];
-    end else if (gain_sum_q > GAIN_MAX) begin
-      gain_new = GAIN_MAX[GAIN_W-1:0];
-    end else if (gain_sum_q < GAIN_MIN) begin
-      gain_new = GAIN_MIN[GAIN_W-1:0];
-    end else begin
-      gain_new = gain_sum_q[GAIN_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    offset_new_delay_q <= offset_new_q;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_q <= '0;
     end else if (run_i.run) begin
       result_q <= '0;
-    end else if (stage_valid_q[LANE_STAGES-2] && groups_q[stage_group_q[LANE_STAGES-2]]) begin
-      result_q.valid[stage_index_q[LANE_STAGES-2]]  <= 1'b1;
-      result_q.offset[stage_index_q[LANE_STAGES-2]] <= offset_new_delay_q;
-      result_q.gain[stage_index_q[LANE_STAGES-2]]   <= gain_new;
+    end else begin
+      if (stage_valid_q[ST_SAT] && groups_q[stage_group_q[ST_SAT]]) begin
+        result_q.offset[stage_index_q[ST_SAT]] <= offset_clamped[BASE_O_W-1:OG_FRAC_W];
+        result_q.offset_frac[stage_index_q[ST_SAT]] <= {
+          ~offset_clamped[OG_FRAC_W-1], offset_clamped[OG_FRAC_W-2:0]
+        };
+      end
+      if (stage_valid_q[ST_GAIN_SUM] && groups_q[stage_group_q[ST_GAIN_SUM]]) begin
+        result_q.valid[stage_index_q[ST_GAIN_SUM]] <= 1'b1;
+        result_q.gain[stage_index_q[ST_GAIN_SUM]] <= gain_clamped[BASE_G_W-1:OG_FRAC_W];
+        result_q.gain_frac[stage_index_q[ST_GAIN_SUM]] <= {
+          ~gain_clamped[OG_FRAC_W-1], gain_clamped[OG_FRAC_W-2:0]
+        };
+      end
     end
   end
 
   assign result_o = result_q;
-
-  // UNUSED
-  logic unused_work;
-  logic unused_sums;
-  always_comb begin
-    unused_work = 1'b0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      unused_work ^= ^{work_i[lane].skew, work_i[lane].esq};
-    end
-  end
-  assign unused_sums = ^{
-    mean_avg_wide[0][SUM_A_W-1:ACC_W],
-    mean_avg_wide[1][SUM_A_W-1:ACC_W],
-    power_avg_wide[0][SUM_A_W-1:ACC_W],
-    power_avg_wide[1][SUM_A_W-1:ACC_W],
-    offset_delta_q[ACC_FRAC-1:0],
-    gain_delta_clamp_q[ACC_FRAC-1:0]
-  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -366,16 +551,33 @@ module tic_og_loop
     $error("tic_og_loop schedule does not fit before CAL_WRITE");
   end
 
-  `TIC_OG_LOOP_ASSERT(a_run_idle, run_i.run |-> !busy_q)
-  `TIC_OG_LOOP_ASSERT(a_result_held, !busy_q && !run_i.run |=> $stable(result_o))
-  `TIC_OG_LOOP_ASSERT(
-      a_group_means_fit,
-      busy_q && count_q == phase_t'(SCALAR_COUNT) |-> $signed(mean_avg_wide[0][SUM_A_W-1:ACC_W-1])
-      inside {0, -1} && $signed(mean_avg_wide[1][SUM_A_W-1:ACC_W-1])
-      inside {0, -1} && power_avg_wide[0] >> ACC_W == '0 && power_avg_wide[1] >> ACC_W == '0)
-`endif
+  logic [GROUPS-1:0] run_counts_ok;
+  logic [GROUPS-1:0] scaled_fit;
+  logic [GROUPS-1:0] means_fit;
 
-`ifndef SYNTHESIS
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      run_counts_ok[group] = !run_i.groups[group] ||
+          (sums_i.count[group] != '0 && sums_i.count[group] <= (win_count_t'(1) << WINDOW_LOG2_MAX));
+      scaled_fit[group] = !groups_q[group] ||
+          ($signed(scaled_mean_wide[group][SUM1_W+SCALE_MAX-1:SCALED1_W-1]) inside {0, -1} &&
+           scaled_power_wide[group][SUM2_W+SCALE_MAX-1:SCALED2_W] == '0);
+      means_fit[group] = !groups_q[group] ||
+          ($signed(mean_avg_wide[group][SCALED1_W-1:M1_W-1]) inside {0, -1} &&
+           power_avg_wide[group][SCALED2_W-1:M2_W] == '0);
+    end
+  end
+
+  `TIC_OG_LOOP_ASSERT(a_run_idle, run_i.run |-> !busy_q)
+  `TIC_OG_LOOP_ASSERT(a_run_counts, run_i.run |-> run_counts_ok == '1)
+  `TIC_OG_LOOP_ASSERT(a_result_held, !busy_q && !run_i.run |=> $stable(result_o))
+  `TIC_OG_LOOP_ASSERT(a_scaled_fit, busy_q && count_q == phase_t'(SCALE_COUNT) |-> scaled_fit == '1)
+  `TIC_OG_LOOP_ASSERT(a_means_fit, busy_q && count_q == phase_t'(MEAN_COUNT) |-> means_fit == '1)
+  `TIC_OG_LOOP_ASSERT(a_lane_scaled_fit,
+                      stage_valid_q[ST_RESOLVE] && groups_q[stage_group_q[ST_RESOLVE]] |-> $signed
+                      (mean_scaled_wide[M1_W+SCALE_MAX:M1_W-1])
+                      inside {0, -1} && power_scaled_wide[M2_W+SCALE_MAX-1:M2_W] == '0)
+
   `undef TIC_OG_LOOP_ASSERT
 `endif
 

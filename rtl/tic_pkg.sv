@@ -365,6 +365,7 @@ package tic_pkg;
     logic [4:0]                                   track_floor;
     logic [3:0]                                   offset_shift;
     logic [3:0]                                   gain_shift;
+    logic [3:0]                                   og_ramp;
     logic [3:0]                                   acq_passes;
     logic [7:0]                                   acq_settled;
     logic [15:0]                                  trim_threshold;
@@ -419,6 +420,7 @@ package tic_pkg;
     logic                                 update;    // a tap slot is applied this cycle
     logic [GROUPS-1:0]                    eligible;
     logic                                 restart;   // clear live and committed state first
+    logic                                 first;     // first slot of a window
     mode_e                                mode;
     logic [4:0]                           beta_k;    // of the running window
     sample_t [LANES-1:0]                  z;
@@ -444,20 +446,57 @@ package tic_pkg;
     acc_signed_t [LANES-1:0] mean;
   } og_state_t;
 
+  // Gated window sums of the offset and gain loops. The carry out of the low half is added to the
+  // high half one slot late, so a held sum reads as {high + carry, low}.
+  localparam int unsigned WIN_COUNT_W = 17;  // N
+  localparam int unsigned WIN_MEAN_W = 33;  // W1, signed
+  localparam int unsigned WIN_POWER_W = 47;  // W2
+  localparam int unsigned WIN_MEAN_LOW_W = 16;
+  localparam int unsigned WIN_POWER_LOW_W = 24;
+  localparam int unsigned OG_FRAC_W = 16;  // fraction bits kept below o and g
+  localparam int unsigned OG_SHIFT_W = 5;  // so and gs, up to 30
+
+  typedef logic [WIN_COUNT_W-1:0] win_count_t;
+  typedef logic signed [OG_FRAC_W-1:0] og_frac_t;
+  typedef logic [OG_SHIFT_W-1:0] og_shift_t;
+
+  typedef struct packed {
+    logic signed [WIN_MEAN_W-WIN_MEAN_LOW_W-1:0] high;
+    logic                                        carry;
+    logic [WIN_MEAN_LOW_W-1:0]                   low;
+  } win_mean_t;
+
+  typedef struct packed {
+    logic [WIN_POWER_W-WIN_POWER_LOW_W-1:0] high;
+    logic                                   carry;
+    logic [WIN_POWER_LOW_W-1:0]             low;
+  } win_power_t;
+
+  // Sums of the last decided window, stable from edge E + CAL_DECIDE to the next decision
+  typedef struct packed {
+    win_count_t [GROUPS-1:0] count;
+    win_mean_t [LANES-1:0]   mean;
+    win_power_t [LANES-1:0]  power;
+  } og_win_t;
+
   // Offset and gain loop run, high in the cycle after edge E + CAL_DECIDE
   typedef struct packed {
-    logic              run;
-    logic [GROUPS-1:0] groups;
-    mode_e             mode;
-    logic [3:0]        offset_shift;
-    logic [GROUPS-1:0][3:0] gain_shift;  // per group, raised while P fills
+    logic                   run;
+    logic [GROUPS-1:0]      groups;
+    mode_e                  mode;
+    og_shift_t [GROUPS-1:0] offset_shift;  // so
+    og_shift_t [GROUPS-1:0] gain_shift;    // gs
+    og_frac_t [LANES-1:0]   offset_frac;
+    og_frac_t [LANES-1:0]   gain_frac;
   } og_run_t;
 
-  // New offsets and gains, stable from edge E + CAL_WRITE - 8 to the next run
+  // New offsets, gains and fractions, stable from edge E + CAL_WRITE - 8 to the next run
   typedef struct packed {
-    logic [LANES-1:0]  valid;
-    offset_t [LANES-1:0] offset;
-    gain_t [LANES-1:0]   gain;
+    logic [LANES-1:0]     valid;
+    offset_t [LANES-1:0]  offset;
+    gain_t [LANES-1:0]    gain;
+    og_frac_t [LANES-1:0] offset_frac;
+    og_frac_t [LANES-1:0] gain_frac;
   } og_result_t;
 
   // Sequencer to tic_trim. acquire and track are high in the cycle before edge E + CAL_EVENT, learn in
@@ -497,6 +536,7 @@ package tic_pkg;
     logic                      est_range;  // pulse
     logic                      rail;       // pulse, an acquisition pass clamped a code
     logic                      acq_done;   // pulse
+    count_t [GROUPS-1:0]       og_count;   // offset and gain loop runs
   } cal_status_t;
 
   // Shared divider: quotient = floor(num / den), saturated when it does not fit

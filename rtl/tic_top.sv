@@ -77,6 +77,7 @@ module tic_top
   og_state_t                    og_snapshot;
   og_run_t                      og_run;
   og_result_t                   og_result;
+  logic            [GROUPS-1:0] og_taken;
   auto_event_t                  auto_event;
   auto_status_t                 auto_status;
   cal_status_t                  cal_status;
@@ -122,6 +123,7 @@ module tic_top
       .work_i    (ctx_status.work_set),
       .state_o   (og_state),
       .snapshot_o(og_snapshot),
+      .taken_o   (og_taken),
       .result_o  (og_result)
   );
 
@@ -178,9 +180,9 @@ module tic_top
       .window_i     (window),
       .decision_i   (decision),
       .msd_i        (msd_state),
-      .qual_status_i(qual_status),
       .og_i         (og_state),
       .og_result_i  (og_result),
+      .og_taken_i   (og_taken),
       .ctx_status_i (ctx_status),
       .ctx_link_i   (ctx_link),
       .epoch_i      (epoch),

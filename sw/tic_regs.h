@@ -285,7 +285,10 @@
 #define TIC_OG_GAIN_OFFSET_SHIFT_MASK    0x0000000fu
 #define TIC_OG_GAIN_GAIN_SHIFT_SHIFT     8u
 #define TIC_OG_GAIN_GAIN_SHIFT_MASK      0x00000f00u
-#define TIC_OG_GAIN_RESET                0x00000303u
+#define TIC_OG_GAIN_RAMP_SHIFT           16u
+#define TIC_OG_GAIN_RAMP_MASK            0x000f0000u
+#define TIC_OG_GAIN_SHIFT_MIN            1u
+#define TIC_OG_GAIN_RESET                0x00090101u
 
 /* Acquisition, trim threshold and step learning */
 #define TIC_ACQ_PASSES                   0x1038u
@@ -321,6 +324,11 @@
 #define TIC_CAL_SETTLE                        0u
 #define TIC_CAL_ACQUIRE                       1u
 #define TIC_CAL_TRACK                         2u
+
+/* OG_COUNT, offset and gain loop runs per group, running mode */
+#define TIC_OG_COUNT                          0x1050u
+#define TIC_OG_COUNT_GROUP_SHIFT(group)       (16u * (unsigned)(group))
+#define TIC_OG_COUNT_MASK                     0x0000ffffu
 
 /* SNAPSHOT; the read-only valid bits are ignored on write */
 #define TIC_SNAPSHOT                     0x1100u
