@@ -296,9 +296,12 @@ module tic_og_loop
     end
     if (pick_sum_q) begin
       sum_offset_q[stage_group_q[ST_PICK]] <= sum_offset_q[stage_group_q[ST_PICK]] +
-          SUM_O_W'(pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]);
-      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] +
-          SUM_G_W'(pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]);
+          SUM_O_W'($signed(
+          pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]
+      ));
+      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] + SUM_G_W'($signed(
+          pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]
+      ));
     end
   end
 

@@ -1,4 +1,5 @@
-// Integer models of the acquisition pass and the tracker update, written from the specification.
+// Integer models of the acquisition pass, the tracker update and the offset and gain loops, written
+// from the specification.
 package tic_cal_model_pkg;
   import tic_pkg::*;
 
@@ -233,6 +234,79 @@ package tic_cal_model_pkg;
         result.frac[base+m] = TRACK_FRAC'(position & 255);
       end
       result.valid[g] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // OFFSET AND GAIN LOOPS
+  // count[g] is N of group g, and sum_z[l] and sum_q[l] are W1 and W2 of channel l. The new values
+  // of the groups in request.groups are returned with their fractions, and every other lane is zero.
+  function automatic og_result_t model_og_loop(og_run_t request, coef_set_t work,
+                                               wide_t count[GROUPS], wide_t sum_z[LANES],
+                                               wide_t sum_q[LANES]);
+    og_result_t  result = '0;
+    int unsigned ways = ways_of(request.mode);
+    int unsigned kappa = $clog2(ways);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      int unsigned base = g * ways;
+      int unsigned nu;
+      wide_t m1[LANES];
+      wide_t m2[LANES];
+      wide_t sum_m1 = 0;
+      wide_t sum_m2 = 0;
+      wide_t sum_o = 0;
+      wide_t sum_g = 0;
+      wide_t power_mean;
+      int lambda;
+      int h;
+      if (!group_present(request.mode, request.groups, g)) continue;
+
+      // Window means scaled to the format of A and P
+      nu = bitlen(count[g] - 1);
+      for (int unsigned c = 0; c < ways; c++) begin
+        m1[c] = sum_z[base+c] * (wide_t'(1) << (16 - nu));
+        m2[c] = sum_q[base+c] * (wide_t'(1) << (16 - nu));
+        sum_m1 += m1[c];
+        sum_m2 += m2[c];
+        sum_o += wide_t'(work[base+c].offset);
+        sum_g += wide_t'(work[base+c].gain);
+      end
+      power_mean = sum_m2 >>> kappa;
+      lambda = int'(bitlen(power_mean)) - 1;
+      h = lambda + int'(request.gain_shift[g]) - 33;
+
+      for (int unsigned c = 0; c < ways; c++) begin
+        int unsigned lane = base + c;
+        wide_t e = m1[c] - (sum_m1 >>> kappa);
+        wide_t offset_step = (e >>> request.offset_shift[g]) - sum_o * (wide_t'(1) << (12 - kappa));
+        wide_t x = clamp(
+            wide_t'(work[lane].offset) * 65536 + wide_t'(request.offset_frac[lane]) + offset_step,
+            -2048 * 65536,
+            2047 * 65536
+        );
+        wide_t offset_new = (x + 32768) >>> 16;
+        wide_t gain_new = wide_t'(work[lane].gain);
+        wide_t gain_frac_new = wide_t'(request.gain_frac[lane]);
+        result.valid[lane] = 1'b1;
+        result.offset[lane] = offset_t'(offset_new);
+        result.offset_frac[lane] = og_frac_t'(x - offset_new * 65536);
+        if (power_mean != 0) begin
+          wide_t f = m2[c] - power_mean;
+          wide_t q = h >= 0 ? f >>> h : f * (wide_t'(1) << -h);
+          wide_t gain_step = clamp(
+              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 33), wide_t'(1) << 33
+          );
+          wide_t y = clamp(
+              wide_t'(work[lane].gain) * 65536 + wide_t'(request.gain_frac[lane]) + gain_step,
+              -32768 * 65536,
+              32767 * 65536
+          );
+          gain_new = (y + 32768) >>> 16;
+          gain_frac_new = y - gain_new * 65536;
+        end
+        result.gain[lane] = gain_t'(gain_new);
+        result.gain_frac[lane] = og_frac_t'(gain_frac_new);
+      end
     end
     return result;
   endfunction

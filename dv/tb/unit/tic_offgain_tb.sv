@@ -1,42 +1,43 @@
 module tic_offgain_tb;
   import tic_pkg::*;
+  import tic_cal_model_pkg::*;
 
   // The run is in the cycle after edge E + CAL_DECIDE, and results stand from edge E + CAL_WRITE - 8.
   localparam int unsigned RESULT_CYCLE = CAL_WRITE - 8 - CAL_DECIDE;
 
-  typedef logic signed [127:0] big_t;
   typedef longint acc_model_t[LANES];
 
-  logic                       clk;
-  logic                       rst_n;
+  logic                        clk;
+  logic                        rst_n;
 
   // integrated unit
-  ingest_frame_t              frame;
-  coef_set_t      [BANKS-1:0] bank;
-  corr_frame_t                frame_out;
-  tap_terms_t                 terms;
-  qual_decision_t             decision;
-  og_run_t                    run;
-  coef_set_t                  work;
-  og_state_t                  state;
-  og_state_t                  snapshot;
-  og_result_t                 result;
+  ingest_frame_t               frame;
+  coef_set_t      [ BANKS-1:0] bank;
+  corr_frame_t                 frame_out;
+  tap_terms_t                  terms;
+  qual_decision_t              decision;
+  og_run_t                     run;
+  coef_set_t                   work;
+  og_state_t                   state;
+  og_state_t                   snapshot;
+  og_result_t                  result;
+  logic           [GROUPS-1:0] taken_groups;
 
   // loop alone
-  og_run_t                    loop_run;
-  coef_set_t                  loop_work;
-  og_state_t                  loop_state;
-  og_result_t                 loop_result;
+  og_run_t                     loop_run;
+  coef_set_t                   loop_work;
+  og_win_t                     loop_sums;
+  og_result_t                  loop_result;
 
-  int                         errors = 0;
-  int                         checks_run = 0;
-  int                         runs_checked = 0;
-  int                         ties_offset = 0;
-  int                         ties_gain = 0;
-  int                         clamps_offset = 0;
-  int                         clamps_gain = 0;
-  int                         clamps_delta = 0;
-  int                         latest_write = 0;
+  int                          errors = 0;
+  int                          checks_run = 0;
+  int                          runs_checked = 0;
+  int                          ties_offset = 0;
+  int                          ties_gain = 0;
+  int                          rails_offset = 0;
+  int                          rails_gain = 0;
+  int                          power_zero_runs = 0;
+  int                          latest_write = 0;
 
   tic_offgain dut (
       .clk_i     (clk),
@@ -50,6 +51,7 @@ module tic_offgain_tb;
       .work_i    (work),
       .state_o   (state),
       .snapshot_o(snapshot),
+      .taken_o   (taken_groups),
       .result_o  (result)
   );
 
@@ -58,7 +60,7 @@ module tic_offgain_tb;
       .rst_ni  (rst_n),
       .run_i   (loop_run),
       .work_i  (loop_work),
-      .state_i (loop_state),
+      .sums_i  (loop_sums),
       .result_o(loop_result)
   );
 
@@ -123,7 +125,7 @@ module tic_offgain_tb;
   // The estimators take the terms of a slot one edge after the cycle that shows them, together
   // with the decision of that cycle: restart clear, update, then the decision.
   tap_terms_t taken;
-  mode_e      decision_mode;  // of the last slot, for the loop runs
+  mode_e      decision_mode;  // of the decided window, for the loop runs
 
   task automatic model_cycle(input tap_terms_t t, input qual_decision_t d);
     if (t.update && t.restart) model_clear();
@@ -169,75 +171,57 @@ module tic_offgain_tb;
     return s;
   endfunction
 
-  // LOOP MODEL
-  function automatic big_t rne16(input big_t value);
-    big_t quotient, remainder;
-    quotient  = value >>> 16;
-    remainder = value - quotient * 65536;
-    if (remainder > 32768) return quotient + 1;
-    if (remainder == 32768) return quotient + (quotient & 1);
-    return quotient;
-  endfunction
+  // WINDOW SUM MODEL
+  // The sums restart on the first slot of every window and take the eligible slots of their group.
+  // A decision copies them before the slot shown with it is taken.
+  wide_t count_live[GROUPS], count_held[GROUPS];
+  wide_t sum_z_live[LANES], sum_z_held[LANES];
+  wide_t sum_q_live[LANES], sum_q_held[LANES];
 
-  function automatic big_t clamp(input big_t value, input big_t low, input big_t high);
-    return value < low ? low : (value > high ? high : value);
-  endfunction
+  task automatic sums_reset();
+    for (int g = 0; g < GROUPS; g++) begin
+      count_live[g] = 0;
+      count_held[g] = 0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_z_live[lane] = 0;
+      sum_z_held[lane] = 0;
+      sum_q_live[lane] = 0;
+      sum_q_held[lane] = 0;
+    end
+  endtask
 
-  function automatic og_result_t loop_model(input og_state_t s, input coef_set_t w,
-                                            input og_run_t r, input logic count = 1'b0);
-    og_result_t result;
-    int         k_size = r.mode == MODE_DUAL ? LANES / 2 : LANES;
-    int         kappa = r.mode == MODE_DUAL ? $clog2(LANES) - 1 : $clog2(LANES);
-    result = '0;
-    for (int group = 0; group < (r.mode == MODE_DUAL ? 2 : 1); group++) begin
-      big_t sum_a = 0, sum_p = 0, sum_o = 0, sum_g = 0, power_mean;
-      int lambda;
-      if (!r.groups[group]) continue;
-      for (int c = 0; c < k_size; c++) begin
-        int lane = group * k_size + c;
-        sum_a += big_t'(s.mean[lane]);
-        sum_p += big_t'(s.power[lane]);
-        sum_o += big_t'(w[lane].offset);
-        sum_g += big_t'(w[lane].gain);
-      end
-      power_mean = sum_p >> kappa;
-      lambda = 0;
-      for (int position = 0; position < 127; position++) begin
-        if (power_mean >= (big_t'(1) << position)) lambda = position;
-      end
-      for (int c = 0; c < k_size; c++) begin
-        int lane = group * k_size + c;
-        big_t e, offset_delta, offset_new, f, q, gain_delta, gain_new;
-        int h;
-        e = big_t'(s.mean[lane]) - (sum_a >>> kappa);
-        offset_delta = (e >>> r.offset_shift) - sum_o * (big_t'(1) << (12 - kappa));
-        offset_new = big_t'(w[lane].offset) + rne16(offset_delta);
-        if (count && offset_delta[15:0] == 16'h8000) ties_offset++;
-        if (count && (offset_new > 2047 || offset_new < -2048)) clamps_offset++;
-        offset_new = clamp(offset_new, -2048, 2047);
-        if (power_mean == 0) begin
-          gain_new = big_t'(w[lane].gain);
-        end else begin
-          f = big_t'(s.power[lane]) - power_mean;
-          h = lambda + int'(r.gain_shift[group]) - 33;
-          q = h >= 0 ? f >>> h : f * (big_t'(1) << -h);
-          gain_delta = -q - sum_g * (big_t'(1) << (12 - kappa));
-          if (count && (gain_delta > (big_t'(1) << 33) || gain_delta < -(big_t'(1) << 33)))
-            clamps_delta++;
-          gain_delta = clamp(gain_delta, -(big_t'(1) << 33), big_t'(1) << 33);
-          if (count && gain_delta[15:0] == 16'h8000) ties_gain++;
-          gain_new = big_t'(w[lane].gain) + rne16(gain_delta);
-          if (count && (gain_new > 32767 || gain_new < -32768)) clamps_gain++;
-          gain_new = clamp(gain_new, -32768, 32767);
-        end
-        result.valid[lane]  = 1'b1;
-        result.offset[lane] = offset_t'(offset_new);
-        result.gain[lane]   = gain_t'(gain_new);
+  task automatic sums_cycle(input tap_terms_t t, input qual_decision_t d);
+    if (d.decide) begin
+      count_held = count_live;
+      sum_z_held = sum_z_live;
+      sum_q_held = sum_q_live;
+    end
+    if (t.update && t.first) begin
+      for (int g = 0; g < GROUPS; g++) count_live[g] = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        sum_z_live[lane] = 0;
+        sum_q_live[lane] = 0;
       end
     end
-    return result;
+    if (t.update) begin
+      for (int g = 0; g < GROUPS; g++) if (t.eligible[g]) count_live[g]++;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (t.eligible[lane_group(lane, t.mode)]) begin
+          sum_z_live[lane] += wide_t'(t.z[lane]);
+          sum_q_live[lane] += wide_t'(t.zz[lane]);
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [GROUPS-1:0] held_taken();
+    logic [GROUPS-1:0] groups;
+    for (int g = 0; g < GROUPS; g++) groups[g] = count_held[g] != 0;
+    return groups;
   endfunction
 
+  // STIMULUS HELPERS
   function automatic coef_set_t random_work(input int style);
     coef_set_t w;
     foreach (w[lane]) begin
@@ -263,20 +247,80 @@ module tic_offgain_tb;
     return w;
   endfunction
 
+  function automatic og_frac_t random_frac();
+    int pick = $urandom % 4;
+    unique case (pick)
+      0: return og_frac_t'(-32768);
+      1: return og_frac_t'($signed($urandom % 64) - 32);
+      default: return og_frac_t'($urandom);
+    endcase
+  endfunction
+
+  // so and gs of 1 to 30, OFFSET_SHIFT or GAIN_SHIFT plus at most OG_RAMP halvings
+  function automatic og_shift_t random_shift();
+    return $urandom % 4 == 0 ? og_shift_t'(1 + $urandom % 3) : og_shift_t'(1 + $urandom % 30);
+  endfunction
+
+  function automatic og_run_t random_run(input mode_e mode, input logic [GROUPS-1:0] allowed);
+    og_run_t r;
+    r.run    = 1'b0;
+    r.mode   = mode;
+    r.groups = 2'($urandom) & allowed;
+    if (mode == MODE_SINGLE) r.groups[1] = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      r.offset_shift[g] = random_shift();
+      r.gain_shift[g]   = random_shift();
+    end
+    foreach (r.offset_frac[lane]) begin
+      r.offset_frac[lane] = random_frac();
+      r.gain_frac[lane]   = random_frac();
+    end
+    return r;
+  endfunction
+
+  // A held sum as the hardware keeps it, with the carry of the low half not yet in the high half
+  function automatic win_mean_t split_mean(input wide_t value);
+    win_mean_t held;
+    logic carry = value >= 65536 || value < 0 ? 1'($urandom) : 1'b0;
+    held.low   = value[WIN_MEAN_LOW_W-1:0];
+    held.carry = carry;
+    held.high  = (WIN_MEAN_W - WIN_MEAN_LOW_W)'((value >>> WIN_MEAN_LOW_W) - wide_t'(carry));
+    return held;
+  endfunction
+
+  function automatic win_power_t split_power(input wide_t value);
+    win_power_t held;
+    logic carry = (value >> WIN_POWER_LOW_W) != 0 ? 1'($urandom) : 1'b0;
+    held.low   = value[WIN_POWER_LOW_W-1:0];
+    held.carry = carry;
+    held.high  = (WIN_POWER_W - WIN_POWER_LOW_W)'((value >> WIN_POWER_LOW_W) - wide_t'(carry));
+    return held;
+  endfunction
+
+  function automatic wide_t random_below(input wide_t bound);
+    wide_t value = {$urandom, $urandom, $urandom};
+    return bound <= 0 ? 0 : value % (bound + 1);
+  endfunction
+
   // LOOP ALONE
   // Results must stand from RESULT_CYCLE cycles after the run and stay until the next run.
-  task automatic loop_case(input og_state_t s, input coef_set_t w, input og_run_t r);
+  task automatic loop_case(input wide_t count[GROUPS], input wide_t sum_z[LANES],
+                           input wide_t sum_q[LANES], input coef_set_t w, input og_run_t r);
     og_result_t expected;
     og_result_t previous;
-    expected = loop_model(s, w, r, 1'b1);
-    loop_state = s;
+    expected = model_og_loop(r, w, count, sum_z, sum_q);
+    for (int g = 0; g < GROUPS; g++) loop_sums.count[g] = win_count_t'(count[g]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      loop_sums.mean[lane]  = split_mean(sum_z[lane]);
+      loop_sums.power[lane] = split_power(sum_q[lane]);
+    end
     loop_work = w;
     loop_run = r;
     loop_run.run = 1'b1;
     @(negedge clk);
-    loop_run.run = 1'b0;
-    loop_work = random_work(0);  // sampled at the run only
-    previous = loop_result;
+    loop_run  = random_run(r.mode, '0);  // sampled at the run only
+    loop_work = random_work(0);
+    previous  = loop_result;
     for (int cycle = 1; cycle <= RESULT_CYCLE + 6; cycle++) begin
       if (loop_result != previous && cycle > latest_write) latest_write = cycle;
       previous = loop_result;
@@ -285,118 +329,130 @@ module tic_offgain_tb;
       end
       @(negedge clk);
     end
+    foreach (expected.valid[lane]) begin
+      if (!expected.valid[lane]) continue;
+      if (expected.offset_frac[lane] == og_frac_t'(-32768)) ties_offset++;
+      if (expected.gain_frac[lane] == og_frac_t'(-32768)) ties_gain++;
+      if ((expected.offset[lane] == offset_t'(2047) || expected.offset[lane] == offset_t'(-2048)) &&
+          expected.offset_frac[lane] == '0)
+        rails_offset++;
+      if ((expected.gain[lane] == gain_t'(32767) || expected.gain[lane] == gain_t'(-32768)) &&
+          expected.gain_frac[lane] == '0)
+        rails_gain++;
+    end
     runs_checked++;
   endtask
 
-  function automatic og_run_t random_run(input mode_e mode);
-    og_run_t r;
-    r.run          = 1'b0;
-    r.mode         = mode;
-    r.groups       = 2'($urandom);
-    r.offset_shift = 4'($urandom);
-    for (int g = 0; g < GROUPS; g++) r.gain_shift[g] = 4'($urandom);
-    return r;
-  endfunction
-
-  task automatic loop_tests(input int count);
-    for (int index = 0; index < count; index++) begin
-      og_state_t s;
+  task automatic loop_tests(input int runs);
+    for (int index = 0; index < runs; index++) begin
+      wide_t     count                                        [GROUPS];
+      wide_t     sum_z                                        [ LANES];
+      wide_t     sum_q                                        [ LANES];
       coef_set_t w;
       og_run_t   r;
       mode_e     mode = mode_e'($urandom % 2);
-      int        k_size = mode == MODE_DUAL ? LANES / 2 : LANES;
-      int        kappa = mode == MODE_DUAL ? $clog2(LANES) - 1 : $clog2(LANES);
+      int        ways = mode == MODE_DUAL ? LANES / 2 : LANES;
       int        style = index % 7;
-      r = random_run(mode);
+      r = random_run(mode, '1);
       w = random_work(index % 3);
-      foreach (s.power[lane]) begin
-        s.power[lane] = acc_t'({$urandom, $urandom} >> ($urandom % 49));
-        s.mean[lane]  = acc_signed_t'($signed({$urandom, $urandom}) >>> ($urandom % 48));
+      for (int g = 0; g < GROUPS; g++) begin
+        int pick = $urandom % 5;
+        unique case (pick)
+          0: count[g] = wide_t'(1) << ($urandom % 17);
+          1: count[g] = 1 + $urandom % 300;
+          2: count[g] = 65536 - $urandom % 3;
+          default: count[g] = 1 + $urandom % 65536;
+        endcase
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        wide_t n = count[lane_group(lane, mode)];
+        sum_z[lane] = random_below(n * 65535) - n * 32768;
+        sum_q[lane] = random_below(n * (wide_t'(1) << 30));
+        if ($urandom % 3 == 0) sum_q[lane] = sum_q[lane] >> ($urandom % 40);
       end
       unique case (style)
         1: begin
-          // offset ties: A(c) = 2^15 m(c) with the group sum of m a multiple of K, no leakage
-          r.offset_shift = '0;
-          for (int group = 0; group < 2; group++) begin
-            int sum_m = 0;
-            for (int c = 0; c < k_size; c++) begin
-              int lane = (group * k_size + c) % LANES;
-              int m = int'($urandom % 2001) - 1000;
-              if (c == k_size - 1) m = -sum_m + k_size * int'($urandom % 7);
-              sum_m += m;
-              s.mean[lane] = acc_signed_t'(longint'(m) * 32768);
-              w[lane].offset = c == 0 ? offset_t'((1 << (4 + kappa)) * (int'($urandom % 3) - 1)) : '0;
+          // ties: equal sums in a group and zero leakage leave X = o 2^16 + fo and Y = g 2^16 + fg
+          for (int g = 0; g < GROUPS; g++) begin
+            wide_t z = sum_z[g*ways];
+            wide_t q = sum_q[g*ways];
+            for (int c = 0; c < ways; c++) begin
+              int lane = (g * ways + c) % LANES;
+              sum_z[lane] = z;
+              sum_q[lane] = q;
+              w[lane].offset = c % 2 == 0 ? offset_t'(c + 1) : -offset_t'(c);
+              w[lane].gain = c % 2 == 0 ? gain_t'(5 * c + 3) : -gain_t'(5 * c - 2);
+              r.offset_frac[lane] = og_frac_t'(-32768);
+              r.gain_frac[lane] = og_frac_t'(-32768);
             end
           end
         end
         2: begin
-          // gain ties: lambda = 18 with GAIN_SHIFT 0 gives q = f 2^15, and no leakage
-          r.gain_shift = '0;
-          foreach (s.power[lane]) begin
-            int unsigned spread = $urandom % 200000;
-            s.power[lane] = acc_t'(262144) + acc_t'(spread);
-            w[lane].gain  = '0;
+          // rails: working set near the rails, large deviations and the largest loop gains
+          w = random_work(1);
+          for (int g = 0; g < GROUPS; g++) begin
+            r.offset_shift[g] = 1;
+            r.gain_shift[g] = 1;
+            count[g] = 1;
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            sum_z[lane] = $urandom % 2 == 1 ? 32767 : -32768;
+            sum_q[lane] = $urandom % 2 == 1 ? (wide_t'(1) << 30) : $urandom % 4;
           end
         end
         3: begin
-          // every clamp: large deviations against rails
-          w = random_work(1);
-          for (int g = 0; g < GROUPS; g++) r.gain_shift[g] = 4'($urandom % 3);
-          foreach (s.power[lane]) begin
-            s.power[lane] = $urandom % 3 == 0 ? '0 : acc_t'({$urandom, $urandom} >> 20);
-            s.mean[lane]  = acc_signed_t'($signed({$urandom, $urandom}) >>> 20);
-          end
+          // zero mean power leaves the gains and their fractions as they are
+          for (int lane = 0; lane < LANES; lane++) sum_q[lane] = 0;
+          power_zero_runs++;
         end
         4: begin
-          // zero mean power leaves the gains as they are
-          foreach (s.power[lane]) s.power[lane] = '0;
+          // Pm of 1 to 3, the largest left shift of f
+          for (int lane = 0; lane < LANES; lane++) sum_q[lane] = $urandom % 4;
+          for (int g = 0; g < GROUPS; g++) count[g] = 65536;
         end
         5: begin
-          // Pm of 1, the largest left shift, and the largest Pm, the largest right shift
-          r.gain_shift = {GROUPS{index % 2 == 1 ? 4'd0 : 4'd15}};
-          foreach (s.power[lane]) begin
-            int unsigned tiny = $urandom % 3;
-            int unsigned below = $urandom % 1000;
-            s.power[lane] = index % 2 == 1 ? acc_t'(tiny) : ~acc_t'(below);
-          end
-        end
-        6: begin
-          // extreme states
-          foreach (s.power[lane]) begin
-            s.power[lane] = $urandom % 2 == 1 ? '1 : '0;
-            s.mean[lane]  = $urandom % 2 == 1 ? {1'b0, {(ACC_W - 1) {1'b1}}} : {1'b1, {(ACC_W - 1) {1'b0}}};
+          // the largest sums
+          for (int g = 0; g < GROUPS; g++) count[g] = 65536;
+          for (int lane = 0; lane < LANES; lane++) begin
+            sum_z[lane] = $urandom % 2 == 1 ? 65536 * 32767 : -65536 * 32768;
+            sum_q[lane] = $urandom % 2 == 1 ? (wide_t'(1) << 46) : (wide_t'(1) << 46) - $urandom % 9;
           end
         end
         default: ;
       endcase
-      loop_case(s, w, r);
+      loop_case(count, sum_z, sum_q, w, r);
     end
-    $display("loop alone: %0d runs, ties offset %0d gain %0d, clamps offset %0d gain %0d delta %0d",
-             count, ties_offset, ties_gain, clamps_offset, clamps_gain, clamps_delta);
+    $display(
+        "loop alone: %0d runs, ties offset %0d gain %0d, rails offset %0d gain %0d, Pm zero %0d",
+        runs, ties_offset, ties_gain, rails_offset, rails_gain, power_zero_runs);
     $display("loop alone: last result change %0d cycles after the run, results checked from %0d",
              latest_write, RESULT_CYCLE);
     check(ties_offset > 0 && ties_gain > 0, "loop tests must reach rounding ties");
-    check(clamps_offset > 0 && clamps_gain > 0 && clamps_delta > 0, "loop tests must reach clamps");
+    check(rails_offset > 0 && rails_gain > 0, "loop tests must reach the rails");
+    check(latest_write < RESULT_CYCLE, "loop results must stand by the write-backs");
   endtask
 
-  // INTEGRATED ESTIMATORS AND LOOPS
-  // Windows of slots, each decided early in the next window, and loop runs after the decisions.
+  // INTEGRATED ESTIMATORS, WINDOW SUMS AND LOOPS
+  // Windows of slots, each decided on the first slot of the next window, and loop runs on the
+  // slot after the decision.
   mode_e      mode;
   int         beta_k;
   int         cycle_count;
   og_result_t run_expected;
   int         run_cycle = -1000;
+  int         empty_groups = 0;
 
-  task automatic tap_cycle(input logic restart, input logic eligible_allowed, input int z_style,
-                           input qual_decision_t d, input logic do_run);
+  task automatic tap_cycle(input logic first, input logic restart, input logic [GROUPS-1:0] allowed,
+                           input int z_style, input qual_decision_t d, input logic do_run);
     tap_terms_t t;
     t = '0;
-    t.update = $urandom % 20 != 0 || restart;
+    t.update = first || $urandom % 20 != 0;
+    t.first = first;
     t.restart = restart;
     t.mode = mode;
     t.beta_k = 5'(beta_k);
-    t.eligible = eligible_allowed ? 2'($urandom % 4 != 0 ? 3 : $urandom) : '0;
-    if (mode == MODE_SINGLE && eligible_allowed) t.eligible[1] = 1'($urandom);
+    t.eligible = allowed & 2'($urandom % 4 != 0 ? 3 : $urandom);
+    if (mode == MODE_SINGLE) t.eligible[1] = 1'b0;
     foreach (t.z[lane]) begin
       unique case (z_style)
         0: t.z[lane] = sample_t'($urandom);
@@ -410,26 +466,27 @@ module tic_offgain_tb;
     decision = d;
     run = '0;
     if (do_run) begin
-      run = random_run(decision_mode);
+      run = random_run(decision_mode, held_taken());
       run.run = 1'b1;
       work = random_work($urandom % 3);
     end
     #0.1;
-    // the committed state after the previous edges
+    // the committed state and the held sums after the previous edges
     check(state === model_state(), $sformatf("held state at cycle %0d", cycle_count));
     check(snapshot === model_snapshot(), $sformatf("committed state at cycle %0d", cycle_count));
+    check(taken_groups === held_taken(), $sformatf("taken groups at cycle %0d", cycle_count));
     if (cycle_count - run_cycle >= RESULT_CYCLE) begin
       check(result === run_expected, $sformatf(
             "loop result %0d cycles after the run", cycle_count - run_cycle));
     end
     if (do_run) begin
-      run_expected = loop_model(model_state(), work, run);
+      run_expected = model_og_loop(run, work, count_held, sum_z_held, sum_q_held);
       run_cycle    = cycle_count;
       runs_checked++;
     end
     model_cycle(taken, d);
+    sums_cycle(t, d);
     taken = t;
-    if (t.update) decision_mode = t.mode;
     @(negedge clk);
     cycle_count++;
     run  = '0;
@@ -438,82 +495,86 @@ module tic_offgain_tb;
 
   task automatic window_tests(input int windows);
     logic        pending;
+    logic        restart;
     logic  [1:0] pending_pass;
     mode_e       pending_mode;
     int restarts = 0, decisions = 0, passes = 0;
     int runs_before = runs_checked;
     pending = 1'b0;
+    restart = 1'b1;
     for (int index = 0; index < windows; index++) begin
-      int   length = 120 + $urandom % 80;
-      logic restart = $urandom % 6 == 0;
-      logic cut = $urandom % 8 == 0;
-      int   decide_slot = $urandom % 4 == 0 ? 0 : 5 + $urandom % 25;
-      int   z_style = $urandom % 4;
-      int   k_pick = $urandom % 6;
+      int                length = 120 + $urandom % 80;
+      logic              cut = $urandom % 8 == 0;
+      logic              run_next = 1'b0;
+      int                z_style = $urandom % 4;
+      int                k_pick = $urandom % 6;
+      int                elig_style = $urandom % 8;
+      logic [GROUPS-1:0] allowed;
       beta_k = k_pick == 0 ? 16 : k_pick == 1 ? 17 : k_pick == 2 ? 20 : k_pick == 3 ? 4 :
           4 + $urandom % 17;
+      allowed = elig_style == 1 ? 2'b10 : elig_style == 2 ? 2'b01 : elig_style == 3 ? 2'b00 : 2'b11;
       if (restart) begin
         restarts++;
         if ($urandom % 2 == 1) mode = mode_e'(~mode);
       end
       for (int slot = 0; slot < length; slot++) begin
         qual_decision_t d;
-        logic           do_run;
         d = '0;
-        do_run = 1'b0;
-        if (pending && slot == decide_slot) begin
+        if (pending && slot == 0) begin
           d.decide = 1'b1;
           d.pass   = pending_pass;
           pending  = 1'b0;
           decisions++;
           passes += int'(pending_pass != '0);
-          do_run = $urandom % 4 != 0;
+          // A switch on the slot after the window leaves no run, because the mode moved on.
+          run_next = $urandom % 4 != 0 && pending_mode == mode;
+          decision_mode = pending_mode;
         end
-        tap_cycle(restart && slot == 0, !(restart && slot == 0), z_style, d, 1'b0);
-        if (do_run) begin
-          tap_cycle(1'b0, 1'b0, z_style, '0, 1'b1);
-          slot++;
+        tap_cycle(slot == 0, restart && slot == 0, (restart && slot == 0) ? 2'b00 : allowed,
+                  z_style, d, run_next && slot == 1);
+        if (slot == 1 && run_next) begin
+          logic [GROUPS-1:0] present = decision_mode == MODE_DUAL ? 2'b11 : 2'b01;
+          empty_groups += int'((held_taken() & present) != present);
         end
-        if (cut && slot == length - 10) begin
-          // the next window starts with a restart and this one is never decided
-          break;
-        end
+        if (elig_style == 4) allowed = 2'($urandom % 50 == 0 ? 3 : 0);
+        if (cut && slot == length - 10) break;
       end
+      restart = cut || $urandom % 6 == 0;
       if (!cut) begin
         pending      = 1'b1;
         pending_mode = mode;
         pending_pass = {mode == MODE_DUAL && $urandom % 3 != 0, $urandom % 3 != 0};
-      end else begin
-        pending = 1'b0;
-        restarts++;
-        tap_cycle(1'b1, 1'b0, 0, '0, 1'b0);
       end
     end
     $display("estimator windows: %0d, restarts %0d, decisions %0d with a pass %0d, loop runs %0d",
              windows, restarts, decisions, passes, runs_checked - runs_before);
+    $display("runs after a window with a group that took no slot: %0d", empty_groups);
+    check(empty_groups > 0, "windows must reach a group without eligible slots");
   endtask
 
   // RESET IN FLIGHT
   task automatic reset_in_flight();
     qual_decision_t d;
     d = '0;
-    for (int slot = 0; slot < 40; slot++) tap_cycle(1'b0, 1'b1, 0, d, 1'b0);
+    for (int slot = 0; slot < 40; slot++) tap_cycle(slot == 0, 1'b0, 2'b11, 0, d, 1'b0);
+    decision_mode = mode;
     d.decide = 1'b1;
-    d.pass   = 2'b11;
-    tap_cycle(1'b0, 1'b0, 0, d, 1'b0);
-    tap_cycle(1'b0, 1'b0, 0, '0, 1'b1);
-    repeat (10) tap_cycle(1'b0, 1'b0, 0, '0, 1'b0);
+    d.pass = 2'b11;
+    tap_cycle(1'b1, 1'b0, 2'b11, 0, d, 1'b0);
+    tap_cycle(1'b0, 1'b0, 2'b11, 0, '0, 1'b1);
+    repeat (10) tap_cycle(1'b0, 1'b0, 2'b11, 0, '0, 1'b0);
     rst_n = 1'b0;
     @(negedge clk);
-    check(state === '0 && snapshot === '0 && result === '0,
-          "state and result at reset values during reset");
+    check(state === '0 && snapshot === '0 && result === '0 && taken_groups === '0,
+          "state, sums and result at reset values during reset");
     rst_n = 1'b1;
     model_reset();
+    sums_reset();
     taken = '0;
     run_cycle = -1000;
     run_expected = '0;
     decision_mode = MODE_SINGLE;
-    repeat (RESULT_CYCLE) tap_cycle(1'b0, 1'b0, 0, '0, 1'b0);
+    repeat (RESULT_CYCLE) tap_cycle(1'b0, 1'b0, 2'b00, 0, '0, 1'b0);
     check(result === '0, "no result after a reset in flight");
     $display("reset in flight done");
   endtask
@@ -533,12 +594,13 @@ module tic_offgain_tb;
     work = '0;
     loop_run = '0;
     loop_work = '0;
-    loop_state = '0;
+    loop_sums = '0;
     mode = MODE_SINGLE;
     decision_mode = MODE_SINGLE;
     cycle_count = 0;
     run_expected = '0;
     model_reset();
+    sums_reset();
     taken = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
