@@ -340,7 +340,6 @@ package tic_model_pkg;
     // Automatic trim event, beside the fields of every event
     event_kind_e event_kind;
     int event_group;
-    bit [1:0] event_groups;  // groups of a tracking event
     int event_passes;  // ACQ_PASSES of the window that requested it
     int event_ref;  // EST_REF of that window
 
@@ -401,7 +400,6 @@ package tic_model_pkg;
     longint land_next;  // landing slot of an automatic event, -1 if none
     event_kind_e land_next_kind;
     int land_next_group;
-    bit [1:0] land_next_groups;
     int land_next_mode;
     int switch_next;  // outgoing mode of a switch, -1 if none
     int cal_next;  // mode of a calibration reset taken, -1 if none
@@ -734,7 +732,6 @@ package tic_model_pkg;
           land_next = n;
           land_next_kind = event_kind;
           land_next_group = event_group;
-          land_next_groups = event_groups;
           land_next_mode = mode;
         end
       end
@@ -1245,7 +1242,6 @@ package tic_model_pkg;
       event_group = 0;
       event_passes = 0;
       event_ref = 0;
-      event_groups = 0;
       restart_clear();
       for (int l = 0; l < M; l++) begin
         for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = 0;
@@ -1981,7 +1977,6 @@ package tic_model_pkg;
       end
       event_passes = w.cfg.acq_passes;
       event_ref = w.cfg.est_ref;
-      event_groups = {w.tracker_ran[1], w.tracker_ran[0]};
       if (verbose)
         $display(
             "[MODEL] slot %0d: %s event accepted",
@@ -2010,12 +2005,7 @@ package tic_model_pkg;
             end
           end
         end else begin
-          // C of a tracked group is stale after a step, so it restarts at the next window
-          for (int g = 0; g < groups_of(m); g++)
-          if (land_next_groups[g] && seq[m][g].state == SEQ_TRACK) begin
-            seq[m][g].phase = PHASE_CLEAR;
-            seq[m][g].clear_from = land_next;
-          end
+          // A tracking landing keeps C, because its compensation lands on the same frame
           for (int l = 0; l < M; l++) begin
             int ref_lane = (l / k_of(m)) * k_of(m) + event_ref % k_of(m);
             if (learner[m][l].state != LEARN_ARMED) continue;

@@ -46,13 +46,13 @@ class tic_track_test extends tic_target_test;
   endfunction
 
   // Fraction of a sampling error step that the tracker has closed by the read point of its
-  // updates-th update after a landing, for a loop gain per update. The landing clears C, and the
-  // tracker waits until the recursion has settled on the new error, so the scalar loop starts with
-  // the estimate equal to the error. The committed MSD then follows the error through the
-  // recursion, a pole of (1 - 2^-BETA_K)^W per window.
-  function real closed_fraction(real gain, int updates);
+  // updates-th update after the step, for a loop gain per update. The committed MSD follows the
+  // error through the recursion, a pole of (1 - 2^-BETA_K)^W per window. It starts from the whole
+  // error when the recursion has already settled on it (settled = 1.0), and from none of it when the
+  // error appears at a tracking landing, which keeps C.
+  function real closed_fraction(real gain, int updates, real settled);
     real pole = (1.0 - 1.0 / real'(1 << beta_k)) ** real'(window);
-    real estimate = 1.0;
+    real estimate = settled;
     real moved = 0.0;
     for (int i = 1; i < updates; i++) begin
       moved += gain * estimate;
@@ -213,7 +213,7 @@ class tic_test_track_learn extends tic_track_test;
     real contraction;
     bit reached;
     bit [31:0] data;
-    // After a landing the tracker waits for 2^(BETA_K + 2) eligible slots of the cleared C
+    // settling time of the MSD recursion
     int pause = (1 << (beta_k + 2)) + 2 * window;
 
     impairments(tic_frontend::noise_for_snr(ToneAmplitude, 60.0));
@@ -353,7 +353,7 @@ class tic_test_track_learn extends tic_track_test;
       int skew[$];
       int step[$];
       gain_low = GainMargin * tone_gain(freq[g]) / real'(1 << track_floor);
-      fraction = closed_fraction(gain_low, learn_period);
+      fraction = closed_fraction(gain_low, learn_period, 0.0);
       contraction = 1.0 - fraction / real'(1 << learn_shift);
       note($sformatf(
            "group %0d: tone %0.4f fs, loop gain per update at least %0.4f, fraction closed %0.3f, error kept per learning event at most %0.3f",
@@ -650,8 +650,8 @@ class tic_test_track_drift extends tic_track_test;
       int skew[$];
       real gain_floor = tone_gain(freq[g]) / real'(1 << track_floor);
       real gain_init = tone_gain(freq[g]) / real'(1 << track_init);
-      real low = 1.0 - closed_fraction(gain_floor, ReleaseUpdates + 2) - 0.05;
-      real high = 1.0 - closed_fraction(GainMargin * gain_floor, ReleaseUpdates - 2) + 0.05;
+      real low = 1.0 - closed_fraction(gain_floor, ReleaseUpdates + 2, 1.0) - 0.05;
+      real high = 1.0 - closed_fraction(GainMargin * gain_floor, ReleaseUpdates - 2, 1.0) + 0.05;
       relative_errors(g, error, skew);
       for (int i = 0; i < 2; i++) begin
         int  c = (i == 0) ? up[g] : down[g];
@@ -669,7 +669,7 @@ class tic_test_track_drift extends tic_track_test;
              low,
              high,
              1.0 - closed_fraction(
-                 gain_init, ReleaseUpdates + 1
+                 gain_init, ReleaseUpdates + 1, 1.0
              )
              ));
         check(magnitude(opened) > 4.0 * real'(swing[g]) / Ts, $sformatf(
