@@ -19,6 +19,7 @@ localparam int ADDR_TRIM_THRESHOLD = 'h1040;
 localparam int ADDR_LEARN_PERIOD = 'h1044;
 localparam int ADDR_LEARN_SHIFT = 'h1048;
 localparam int ADDR_EST_STATUS = 'h104C;
+localparam int ADDR_OG_COUNT = 'h1050;
 localparam int ADDR_SNAPSHOT = 'h1100;
 localparam int BASE_ACQ_EST = 'h1200;
 localparam int BASE_WEIGHT_SINGLE = 'h1300;
@@ -49,6 +50,7 @@ localparam longint ACC_LIMIT = 64'sd1 <<< 48;
 localparam int TRACK_SCALE = 256;  // fraction bits of d kept by the tracker
 localparam int LEARN_STEP_MIN = 1510;  // a true step 20% short of the lowest register step
 localparam int LEARN_STEP_MAX = 65535;
+localparam int LOOP_COUNT_MAX = 65535;
 
 typedef enum int {
   SEQ_SETTLE  = 0,
@@ -96,6 +98,7 @@ typedef struct {
   int track_floor;
   int offset_shift;
   int gain_shift;
+  int og_ramp;
   int acq_passes;
   int acq_settled;
   int threshold;
@@ -133,17 +136,16 @@ typedef struct {
   int lane;
   int field;  // 0 offset, 1 gain, 2 skew
   int value;
+  bit has_frac;  // a gain write-back with Pm = 0 leaves its fraction
   int frac;
   int mode;
   longint epoch;
 } write_back_t;
 
 // ARITHMETIC OF THE CALIBRATION PLANE
-function automatic longint rne16(longint x);
-  longint quotient = x >>> 16;
-  longint remainder = x - (quotient <<< 16);
-  if (remainder > 32768 || (remainder == 32768 && quotient[0])) quotient++;
-  return quotient;
+function automatic int bitlen(longint x);
+  for (int i = 63; i >= 0; i--) if (x[i]) return i + 1;
+  return 0;
 endfunction
 
 function automatic int bitlen_wide(wide_t x);
@@ -211,8 +213,9 @@ function automatic cal_regs_t cal_regs_reset();
   r.spread = 16384;
   r.track_init = 1;
   r.track_floor = 12;
-  r.offset_shift = 3;
-  r.gain_shift = 3;
+  r.offset_shift = 1;
+  r.gain_shift = 1;
+  r.og_ramp = 9;
   r.acq_passes = 3;
   r.acq_settled = 16;
   r.threshold = 3146;
@@ -272,6 +275,10 @@ class tic_window;
   longint sum_zz[M];
   longint eligible[2];
 
+  // sums over the eligible slots of the group
+  longint gated_z[M];
+  longint gated_zz[M];
+
   // decision and what follows it
   bit decided[2];
   bit passed[2];
@@ -317,6 +324,8 @@ class tic_window;
     foreach (sum_z[l]) begin
       sum_z[l] = 0;
       sum_zz[l] = 0;
+      gated_z[l] = 0;
+      gated_zz[l] = 0;
       variance[l] = 0;
       solve_code[l] = 0;
       solve_skew[l] = 0;

@@ -375,6 +375,9 @@ package tic_model_pkg;
     seq_group_t seq[2][2];
     learner_t learner[2][M];
     int frac[2][M];
+    int loop_count[2][2];  // offset and gain loop runs per mode and group
+    int offset_frac[2][M];
+    int gain_frac[2][M];
     longint acq_estimate[M];
     int clamp_count;
 
@@ -1257,6 +1260,7 @@ package tic_model_pkg;
       end
       for (int m = 0; m < 2; m++) begin
         for (int g = 0; g < 2; g++) seq_clear(m, g);
+        loops_clear(m);
         for (int l = 0; l < M; l++) begin
           learner_clear(m, l);
           frac[m][l] = 0;
@@ -1300,6 +1304,14 @@ package tic_model_pkg;
       seq[m][g].track_count = 0;
       seq[m][g].learn_count = 0;
       seq[m][g].wait_clear = 0;
+    endfunction
+
+    function void loops_clear(int m);
+      for (int g = 0; g < 2; g++) loop_count[m][g] = 0;
+      for (int l = 0; l < M; l++) begin
+        offset_frac[m][l] = 0;
+        gain_frac[m][l]   = 0;
+      end
     endfunction
 
     function void learner_clear(int m, int l);
@@ -1489,7 +1501,14 @@ package tic_model_pkg;
         end
         if (clipped) window.clips[g]++;
         e.eligible[g] = t.valid && !t.disc && !clip_near;
-        if (e.eligible[g]) window.eligible[g]++;
+        if (e.eligible[g]) begin
+          window.eligible[g]++;
+          for (int c = 0; c < k_size; c++) begin
+            int l = g * k_size + c;
+            window.gated_z[l] += longint'(t.z[l]);
+            window.gated_zz[l] += longint'(t.z[l]) * longint'(t.z[l]);
+          end
+        end
       end
       est_slots.push_back(e);
 
@@ -1532,7 +1551,6 @@ package tic_model_pkg;
       int k_size = k_of(w.mode);
       bit present = w.gen == gen;
       bit run = w.cfg.enable && !freeze && present;
-      int gain_shift;
       decisions++;
       last_decision = w;
       for (int g = 0; g < groups_of(w.mode); g++) begin
@@ -1580,15 +1598,11 @@ package tic_model_pkg;
 
       w.read_epoch = epoch;
       for (int g = 0; g < groups_of(w.mode); g++) begin
-        w.loops_ran[g] = w.passed[g] && run && com_valid[g];
+        w.loops_ran[g] = w.passed[g] && run && w.eligible[g] > 0;
         if (w.loops_ran[g]) begin
-          // raised by the shortfall of the P fill after a restart, BETA_K - w - floor(log2(QUAL_COUNT))
-          int shortfall = w.cfg.beta_k - w.cfg.window_log2;
-          for (int b = 1; b < 16; b++) if (qual_count[g] >= (1 << b)) shortfall--;
-          gain_shift = w.cfg.gain_shift + (shortfall > 0 ? shortfall : 0);
-          if (gain_shift > 15) gain_shift = 15;
           loop_runs++;
-          offset_gain_loops(w, g, gain_shift);
+          offset_gain_loops(w, g);
+          if (loop_count[w.mode][g] < LOOP_COUNT_MAX) loop_count[w.mode][g]++;
         end
       end
       if (!w.cfg.enable || freeze) return;
@@ -1625,61 +1639,85 @@ package tic_model_pkg;
       end
     endfunction
 
-    // Offset and gain loops of one group, written back from E + 160
-    function void offset_gain_loops(tic_window w, int g, int gain_shift);
+    // Offset and gain loops of one group on its window sums, written back from E + 160
+    function void offset_gain_loops(tic_window w, int g);
       int k_size = k_of(w.mode);
       int kappa = $clog2(k_size);
-      longint sum_a = 0;
-      longint sum_p = 0;
+      int scale = 16 - bitlen(w.eligible[g] - 1);
+      int ramp = bitlen(longint'(loop_count[w.mode][g]) + 1) - 1;
+      int offset_shift = w.cfg.offset_shift + ((ramp < w.cfg.og_ramp) ? ramp : w.cfg.og_ramp);
+      int gain_shift = w.cfg.gain_shift + ((ramp < w.cfg.og_ramp) ? ramp : w.cfg.og_ramp);
+      longint mean[M];
+      longint power[M];
+      longint sum_mean = 0;
+      longint sum_power = 0;
       longint sum_o = 0;
       longint sum_g = 0;
-      longint mean_p;
-      int lead;
+      longint mean_power;
       int h;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
-        sum_a += com_a[l];
-        sum_p += com_p[l];
+        mean[l]  = w.gated_z[l] <<< scale;
+        power[l] = w.gated_zz[l] <<< scale;
+        sum_mean += mean[l];
+        sum_power += power[l];
         sum_o += longint'(work[mode].offset[l]);
         sum_g += longint'(work[mode].gain[l]);
       end
-      mean_p = sum_p >> kappa;
-      lead   = -1;
-      for (int i = 63; i >= 0; i--)
-      if (mean_p[i]) begin
-        lead = i;
-        break;
-      end
-      h = lead + gain_shift - 33;
+      mean_power = sum_power >> kappa;
+      h = bitlen(mean_power) - 1 + gain_shift - 33;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
-        longint deviation = com_a[l] - (sum_a >>> kappa);
-        longint step_o = (deviation >>> w.cfg.offset_shift) - (sum_o <<< (12 - kappa));
-        longint offset_next = clamp_long(
-            longint'(work[mode].offset[l]) + rne16(step_o), -2048, 2047
+        longint deviation = mean[l] - (sum_mean >>> kappa);
+        longint step_o = (deviation >>> offset_shift) - (sum_o <<< (12 - kappa));
+        longint x = clamp_long(
+            (longint'(work[mode].offset[l]) <<< 16) + longint'(offset_frac[mode][l]) + step_o,
+            -(64'sd2048 <<< 16),
+            64'sd2047 <<< 16
         );
+        longint offset_next = (x + 64'sd32768) >>> 16;
         longint gain_next = longint'(work[mode].gain[l]);
-        if (mean_p != 0) begin
-          longint f = com_p[l] - mean_p;
+        longint gain_fraction = longint'(gain_frac[mode][l]);
+        schedule_write(w, w.last + WRITE_EDGE + longint'(l), l, 0, int'(offset_next), 1,
+                       int'(x - (offset_next <<< 16)));
+        if (mean_power != 0) begin
+          longint f = power[l] - mean_power;
           longint q = (h >= 0) ? (f >>> h) : (f <<< (-h));
           longint step_g = clamp_long(
               -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 33), 64'sd1 <<< 33
           );
-          gain_next = clamp_long(gain_next + rne16(step_g), -32768, 32767);
+          longint y = clamp_long(
+              (gain_next <<< 16) + gain_fraction + step_g, -(64'sd32768 <<< 16), 64'sd32767 <<< 16
+          );
+          gain_next = (y + 64'sd32768) >>> 16;
+          schedule_write(w, w.last + WRITE_EDGE + longint'(M) + longint'(l), l, 1, int'(gain_next),
+                         1, int'(y - (gain_next <<< 16)));
+        end else begin
+          schedule_write(w, w.last + WRITE_EDGE + longint'(M) + longint'(l), l, 1, int'(gain_next),
+                         0, 0);
         end
-        schedule_write(w, w.last + WRITE_EDGE + longint'(l), l, 0, int'(offset_next), 0);
-        schedule_write(w, w.last + WRITE_EDGE + longint'(M) + longint'(l), l, 1, int'(gain_next),
-                       0);
       end
+      if (verbose)
+        $display(
+            "[MODEL] window %0d..%0d group %0d: loops on N %0d, count %0d, shifts %0d/%0d",
+            w.first,
+            w.last,
+            g,
+            w.eligible[g],
+            loop_count[w.mode][g],
+            offset_shift,
+            gain_shift
+        );
     endfunction
 
     function void schedule_write(tic_window w, longint at, int l, int field, int value,
-                                 int fraction);
+                                 bit has_frac, int fraction);
       write_back_t wb;
       wb.edge_count = at;
       wb.lane = l;
       wb.field = field;
       wb.value = value;
+      wb.has_frac = has_frac;
       wb.frac = fraction;
       wb.mode = w.mode;
       wb.epoch = w.read_epoch;
@@ -1773,7 +1811,7 @@ package tic_model_pkg;
       for (int ch = 0; ch < k_size; ch++) begin
         int l = g * k_size + ch;
         schedule_write(w, w.last + WRITE_EDGE + 2 * longint'(M) + longint'(l), l, 2, skew_next[ch],
-                       frac_next[ch]);
+                       1, frac_next[ch]);
       end
       if (seq[w.mode][g].track_count < COUNT_MAX) seq[w.mode][g].track_count++;
 
@@ -1815,8 +1853,14 @@ package tic_model_pkg;
     // Write-back through the working-set port, stored at edge t. FREEZE as it stands after edge
     // t - 1 stops it, so a write-back already scheduled is lost when freeze comes on.
     function void write_back(write_back_t wb);
-      // The tracker fraction is kept when its skew is presented, even if the port drops the write.
-      if (wb.field == 2) frac[wb.mode][wb.lane] = wb.frac;
+      // Fractions are kept when their value is presented, even if the port drops the write.
+      if (wb.has_frac) begin
+        case (wb.field)
+          0: offset_frac[wb.mode][wb.lane] = wb.frac;
+          1: gain_frac[wb.mode][wb.lane] = wb.frac;
+          default: frac[wb.mode][wb.lane] = wb.frac;
+        endcase
+      end
       if (wb.epoch != epoch || wb.mode != mode || freeze) begin
         dropped_writes++;
         return;
@@ -2025,6 +2069,7 @@ package tic_model_pkg;
       end
       if (cal_next >= 0) begin
         for (int g = 0; g < 2; g++) seq_clear(cal_next, g);
+        loops_clear(cal_next);
         for (int l = 0; l < M; l++) begin
           learner_clear(cal_next, l);
           frac[cal_next][l] = 0;
@@ -2082,7 +2127,7 @@ package tic_model_pkg;
             ADDR_QUAL_SPREAD:
         return 32'(data[31:16] != 0);
         ADDR_TRACK_GAIN: return 32'((data & ~32'h1F1F) != 0 || data[12:8] < data[4:0]);
-        ADDR_OG_GAIN: return 32'((data & ~32'h0F0F) != 0);
+        ADDR_OG_GAIN: return 32'((data & ~32'h000F_0F0F) != 0 || data[3:0] == 0 || data[11:8] == 0);
         ADDR_ACQ_PASSES: return 32'(data[31:4] != 0 || data[3:0] == 0);
         ADDR_ACQ_SETTLED, ADDR_LEARN_SHIFT:
         return 32'((data >> ((a == ADDR_ACQ_SETTLED) ? 8 : 4)) != 0);
@@ -2128,15 +2173,15 @@ package tic_model_pkg;
           regs.est_ref = int'(data[20:16]);
           regs.enable = data[24];
         end
-        ADDR_EST_WINDOW: regs.window_log2 = int'(data[4:0]);
-        ADDR_EST_SIGMA2: regs.sigma2 = longint'(data);
-        ADDR_QUAL_BW_LO: regs.bw_lo = longint'(data);
-        ADDR_QUAL_BW_HI: regs.bw_hi = longint'(data);
-        ADDR_QUAL_LAG: regs.lag = longint'(data);
-        ADDR_QUAL_POWER: regs.power = longint'(data);
-        ADDR_QUAL_CLIP: regs.clip = longint'(data);
-        ADDR_QUAL_VAR: regs.var_min = longint'(data);
-        ADDR_QUAL_SPREAD: regs.spread = longint'(data);
+        ADDR_EST_WINDOW:     regs.window_log2 = int'(data[4:0]);
+        ADDR_EST_SIGMA2:     regs.sigma2 = longint'(data);
+        ADDR_QUAL_BW_LO:     regs.bw_lo = longint'(data);
+        ADDR_QUAL_BW_HI:     regs.bw_hi = longint'(data);
+        ADDR_QUAL_LAG:       regs.lag = longint'(data);
+        ADDR_QUAL_POWER:     regs.power = longint'(data);
+        ADDR_QUAL_CLIP:      regs.clip = longint'(data);
+        ADDR_QUAL_VAR:       regs.var_min = longint'(data);
+        ADDR_QUAL_SPREAD:    regs.spread = longint'(data);
         ADDR_TRACK_GAIN: begin
           regs.track_init  = int'(data[4:0]);
           regs.track_floor = int'(data[12:8]);
@@ -2144,12 +2189,13 @@ package tic_model_pkg;
         ADDR_OG_GAIN: begin
           regs.offset_shift = int'(data[3:0]);
           regs.gain_shift   = int'(data[11:8]);
+          regs.og_ramp      = int'(data[19:16]);
         end
-        ADDR_ACQ_PASSES: regs.acq_passes = int'(data[3:0]);
-        ADDR_ACQ_SETTLED: regs.acq_settled = int'(data[7:0]);
+        ADDR_ACQ_PASSES:     regs.acq_passes = int'(data[3:0]);
+        ADDR_ACQ_SETTLED:    regs.acq_settled = int'(data[7:0]);
         ADDR_TRIM_THRESHOLD: regs.threshold = int'(data[15:0]);
-        ADDR_LEARN_PERIOD: regs.learn_period = int'(data[7:0]);
-        ADDR_LEARN_SHIFT: regs.learn_shift = int'(data[3:0]);
+        ADDR_LEARN_PERIOD:   regs.learn_period = int'(data[7:0]);
+        ADDR_LEARN_SHIFT:    regs.learn_shift = int'(data[3:0]);
         default: begin
           int i = (a & 'h1F) >> 2;
           int value = sign_extend(data, 16);
@@ -2203,7 +2249,9 @@ package tic_model_pkg;
         data = {16'b0, qual_pass[1], qual_reasons[1], qual_pass[0], qual_reasons[0]};
         ADDR_QUAL_COUNT: data = {16'(qual_count[1]), 16'(qual_count[0])};
         ADDR_TRACK_GAIN: data = {19'b0, 5'(regs.track_floor), 3'b0, 5'(regs.track_init)};
-        ADDR_OG_GAIN: data = {20'b0, 4'(regs.gain_shift), 4'b0, 4'(regs.offset_shift)};
+        ADDR_OG_GAIN:
+        data = {12'b0, 4'(regs.og_ramp), 4'b0, 4'(regs.gain_shift), 4'b0, 4'(regs.offset_shift)};
+        ADDR_OG_COUNT: data = {16'(loop_count[view_mode][1]), 16'(loop_count[view_mode][0])};
         ADDR_ACQ_PASSES: data = 32'(regs.acq_passes);
         ADDR_ACQ_SETTLED: data = 32'(regs.acq_settled);
         ADDR_TRIM_THRESHOLD: data = 32'(regs.threshold);

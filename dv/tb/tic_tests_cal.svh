@@ -10,14 +10,6 @@ function automatic longint cal_isqrt(longint value);
   return root;
 endfunction
 
-// x / 2^16 rounded to the nearest integer, ties to even
-function automatic longint cal_round_even16(longint value);
-  longint whole = value >>> 16;
-  longint rest = value - (whole <<< 16);
-  if (rest > 32768 || (rest == 32768 && whole[0])) whole++;
-  return whole;
-endfunction
-
 function automatic int cal_leading_one(longint value);
   for (int b = 62; b >= 0; b--) if (value[b]) return b;
   return -1;
@@ -83,6 +75,10 @@ class tic_window_record;
   int state[GROUPS];
   int passes[GROUPS];
   bit loops_ran[GROUPS];
+  int loop_count[GROUPS];  // loop runs before this window's
+  longint eligible[GROUPS];
+  longint gated_z[LANES];
+  longint gated_zz[LANES];
   bit pass_complete[GROUPS];
   longint msd[LANES][3];
   longint power[LANES];
@@ -149,6 +145,12 @@ class tic_tap_model extends tic_pin_listener;
   local bit signed [127:0] sum_z[LANES];
   local bit signed [127:0] sum_zz[LANES];
   local int clips[GROUPS];
+
+  // Window sums over eligible slots
+  local longint eligible_slots[GROUPS];
+  local longint gated_z[LANES];
+  local longint gated_zz[LANES];
+  local int loop_count[GROUPS];
 
   // Sequence
   local int settled[GROUPS];
@@ -220,6 +222,7 @@ class tic_tap_model extends tic_pin_listener;
       qual_count[g] = 0;
       decided[g] = 0;
       last_pass[g] = 0;
+      loop_count[g] = 0;
     end
     clear_sums();
     running = 1;
@@ -271,12 +274,15 @@ class tic_tap_model extends tic_pin_listener;
     for (int g = 0; g < GROUPS; g++) begin
       sum_c1[g] = 0;
       sum_c2[g] = 0;
-      sum_p[g]  = 0;
-      clips[g]  = 0;
+      sum_p[g] = 0;
+      clips[g] = 0;
+      eligible_slots[g] = 0;
     end
     for (int l = 0; l < LANES; l++) begin
-      sum_z[l]  = 0;
+      sum_z[l] = 0;
       sum_zz[l] = 0;
+      gated_z[l] = 0;
+      gated_zz[l] = 0;
     end
   endfunction
 
@@ -337,6 +343,8 @@ class tic_tap_model extends tic_pin_listener;
         sum_z[l] += 128'(value);
         sum_zz[l] += 128'(square);
         if (eligible) begin
+          gated_z[l] += value;
+          gated_zz[l] += square;
           for (int i = 0; i < 3; i++) begin
             if (!block[g]) msd_live[l][i] = cal_recurse(msd_live[l][i], term[i], beta_k);
             else if (count_live[g] < blocks) msd_live[l][i] += term[i];
@@ -346,6 +354,7 @@ class tic_tap_model extends tic_pin_listener;
         end
       end
       if (eligible && count_live[g] < CountMax) count_live[g]++;
+      if (eligible) eligible_slots[g]++;
     end
 
     // Window end. The decision takes the state after slot n, and a sequencer clear for the next
@@ -376,6 +385,8 @@ class tic_tap_model extends tic_pin_listener;
     record.last_slot = last;
 
     for (int l = 0; l < LANES; l++) begin
+      record.gated_z[l] = gated_z[l];
+      record.gated_zz[l] = gated_zz[l];
       variance[l] = (l < groups * channels) ?
             (128'(window) * sum_zz[l] - sum_z[l] * sum_z[l]) >>> (2 * window_log2) : 0;
       record.variance[l] = longint'(variance[l]);
@@ -387,6 +398,8 @@ class tic_tap_model extends tic_pin_listener;
       record.loss[g] = 0;
       record.loops_ran[g] = 0;
       record.pass_complete[g] = 0;
+      record.loop_count[g] = loop_count[g];
+      record.eligible[g] = eligible_slots[g];
       if (g >= groups) continue;
       begin
         bit signed [127:0] total_variance = 0;
@@ -439,8 +452,9 @@ class tic_tap_model extends tic_pin_listener;
       last_pass[g] = record.pass[g];
 
       // Sequence
-      record.loops_ran[g] = record.pass[g] && enable && kept_valid[g];
+      record.loops_ran[g] = record.pass[g] && enable && eligible_slots[g] > 0;
       if (record.loops_ran[g]) begin
+        if (loop_count[g] < 65535) loop_count[g]++;
         if (state[g] == 0) begin
           settled[g]++;
           if (settled[g] >= acq_settled) begin
@@ -590,6 +604,7 @@ class tic_target_test extends tic_test;
   int track_floor;
   int offset_shift;
   int gain_shift;
+  int og_ramp;
   int trim_threshold;
   int weights[6];
   int filter[3];
@@ -613,8 +628,9 @@ class tic_target_test extends tic_test;
     acq_settled = 16;
     track_init = 1;
     track_floor = 12;
-    offset_shift = 3;
-    gain_shift = 3;
+    offset_shift = 1;
+    gain_shift = 1;
+    og_ramp = 9;
     trim_threshold = TrimThresholdReset;
     weights = '{4096, 0, 0, 0, 0, 0};
     filter = '{4096, 0, 0};
@@ -639,7 +655,7 @@ class tic_target_test extends tic_test;
   endfunction
 
   // Plusargs override the settings: +EST_W, +BETA_K, +BLOCK_LOG2, +RECURSIVE, +SIGMA2,
-  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT,
+  // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT, +OG_RAMP,
   // +TRIM_THRESHOLD, +FRAMES, and +WEIGHTS=w0,...,w5 and +FILTER=f0,f1,f2 with 12 fraction bits
   function void read_overrides();
     string text;
@@ -655,6 +671,7 @@ class tic_target_test extends tic_test;
     void'($value$plusargs("TRACK_FLOOR=%d", track_floor));
     void'($value$plusargs("OFFSET_SHIFT=%d", offset_shift));
     void'($value$plusargs("GAIN_SHIFT=%d", gain_shift));
+    void'($value$plusargs("OG_RAMP=%d", og_ramp));
     void'($value$plusargs("TRIM_THRESHOLD=%d", trim_threshold));
     void'($value$plusargs("FRAMES=%d", frames));
     if ($value$plusargs("WEIGHTS=%s", text)) begin
@@ -676,7 +693,7 @@ class tic_target_test extends tic_test;
 
   function string settings_text();
     return $sformatf(
-        "w %0d, BETA_K %0d, BLOCK_LOG2 %0d, RECURSIVE %0d, ACQ_PASSES %0d, ACQ_SETTLED %0d, TRACK_GAIN %0d/%0d, OG_GAIN %0d/%0d, TRIM_THRESHOLD %0d, weights %0d %0d %0d %0d %0d %0d, filter %0d %0d %0d",
+        "w %0d, BETA_K %0d, BLOCK_LOG2 %0d, RECURSIVE %0d, ACQ_PASSES %0d, ACQ_SETTLED %0d, TRACK_GAIN %0d/%0d, OG_GAIN %0d/%0d/%0d, TRIM_THRESHOLD %0d, weights %0d %0d %0d %0d %0d %0d, filter %0d %0d %0d",
         est_window,
         beta_k,
         block_log2,
@@ -687,6 +704,7 @@ class tic_target_test extends tic_test;
         track_floor,
         offset_shift,
         gain_shift,
+        og_ramp,
         trim_threshold,
         weights[0],
         weights[1],
@@ -712,7 +730,7 @@ class tic_target_test extends tic_test;
     wr(AddrAcqPasses, 32'(acq_passes));
     wr(AddrAcqSettled, 32'(acq_settled));
     wr(AddrTrackGain, {19'b0, 5'(track_floor), 3'b0, 5'(track_init)});
-    wr(AddrOgGain, {20'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
+    wr(AddrOgGain, {12'b0, 4'(og_ramp), 4'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
     // Written only when overridden, so that the other writes keep their slots
     if (trim_threshold != TrimThresholdReset) wr(AddrTrimThreshold, 32'(trim_threshold));
     for (int i = 0; i < 6; i++) begin
@@ -1133,6 +1151,8 @@ class tic_test_cal_experiment1 extends tic_target_test;
   int read_skew[$][$];
   int read_step[$][$];
   int pin_code[$][$];
+  int offset_fraction[4];
+  int gain_fraction[4];
 
   function new(virtual tic_tb_if vif, longint unsigned seed);
     super.new("cal_experiment1", vif, seed);
@@ -1158,51 +1178,67 @@ class tic_test_cal_experiment1 extends tic_target_test;
     end
   endtask
 
-  // Offset and gain loops of the specification on the committed state of a window
+  function int bit_length(longint value);
+    return cal_leading_one(value) + 1;
+  endfunction
+
+  // Offset and gain loops of the specification on the window sums of a window. The fractions of
+  // the channels carry over from one window's update to the next.
   function void loop_update(tic_window_record record, int g, int offset[$], int gain[$],
                             output int offset_next[$], output int gain_next[$]);
+    int scale = 16 - bit_length(record.eligible[g] - 1);
+    int halvings = bit_length(longint'(record.loop_count[g]) + 1) - 1;
+    int ramp = (halvings < og_ramp) ? halvings : og_ramp;
+    longint mean[$];
+    longint power[$];
     longint mean_sum = 0;
     longint offset_sum = 0;
     longint power_sum = 0;
     longint gain_sum = 0;
     longint power_mean;
-    int lead;
-    int ramp;
     int shift;
     offset_next.delete();
     gain_next.delete();
     for (int c = 0; c < channels; c++) begin
-      mean_sum += record.mean[g*channels+c];
-      power_sum += record.power[g*channels+c];
+      mean.push_back(record.gated_z[g*channels+c] <<< scale);
+      power.push_back(record.gated_zz[g*channels+c] <<< scale);
+      mean_sum += mean[c];
+      power_sum += power[c];
       offset_sum += longint'(offset[c]);
       gain_sum += longint'(gain[c]);
     end
     power_mean = power_sum >> $clog2(channels);
-    lead = cal_leading_one(power_mean);
-
-    // gain shift raised by the group's shortfall while P fills
-    ramp = beta_k - est_window;
-    for (int count = record.qual_count[g]; count > 1; count = count / 2) ramp--;
-    if (ramp < 0) ramp = 0;
-    shift = lead + ((gain_shift + ramp > 15) ? 15 : gain_shift + ramp) - 33;
+    shift = cal_leading_one(power_mean) + gain_shift + ramp - 33;
     for (int c = 0; c < channels; c++) begin
-      longint error = record.mean[g*channels+c] - (mean_sum >>> $clog2(channels));
-      longint delta = (error >>> offset_shift) - (offset_sum <<< (12 - $clog2(channels)));
+      longint error = mean[c] - (mean_sum >>> $clog2(channels));
+      longint delta = (error >>> (offset_shift + ramp)) - (offset_sum <<< (12 - $clog2(channels)));
+      longint total = cal_clamp(
+          (longint'(offset[c]) <<< 16) + longint'(offset_fraction[c]) + delta,
+          -(longint'(2048) <<< 16),
+          longint'(2047) <<< 16
+      );
+      longint rounded = (total + 32768) >>> 16;
       longint deviation;
       longint scaled;
       longint gain_delta;
-      offset_next.push_back(int'(cal_clamp(
-                            longint'(offset[c]) + cal_round_even16(delta), -2048, 2047)));
+      offset_next.push_back(int'(rounded));
+      offset_fraction[c] = int'(total - (rounded <<< 16));
       if (power_mean == 0) begin
         gain_next.push_back(gain[c]);
         continue;
       end
-      deviation = record.power[g*channels+c] - power_mean;
+      deviation = power[c] - power_mean;
       scaled = (shift >= 0) ? (deviation >>> shift) : (deviation <<< -shift);
       gain_delta = cal_clamp(-scaled - (gain_sum <<< (12 - $clog2(channels))), -(longint'(1) << 33),
                              longint'(1) << 33);
-      gain_next.push_back(int'(cal_clamp(
-                          longint'(gain[c]) + cal_round_even16(gain_delta), -32768, 32767)));
+      total = cal_clamp(
+          (longint'(gain[c]) <<< 16) + longint'(gain_fraction[c]) + gain_delta,
+          -(longint'(32768) <<< 16),
+          longint'(32767) <<< 16
+      );
+      rounded = (total + 32768) >>> 16;
+      gain_next.push_back(int'(rounded));
+      gain_fraction[c] = int'(total - (rounded <<< 16));
     end
   endfunction
 
@@ -1377,6 +1413,10 @@ class tic_test_cal_experiment1 extends tic_target_test;
       return;
     end
     for (int p = 0; p < 4; p++) env.fe.skew[p] = skews[p];
+    for (int c = 0; c < 4; c++) begin
+      offset_fraction[c] = 0;
+      gain_fraction[c]   = 0;
+    end
     env.fe.add_tone(0, ToneAmplitude, 0.1, phase);
     env.fe.noise_rms = 0.0;
     hw_reset();

@@ -2070,7 +2070,8 @@ package tic_tests_pkg;
         check(sb.model.commits[i].slot != sync_slot, $sformatf("no commit on slot %0d", sync_slot));
       check(sb.model.land_slots[$] == cal_land, "the calibration reset lands");
       rd(ADDR_ERR, data);
-      check(data[ERR_APPLY_REFUSED], $sformatf("ERR %08h: the dropped apply sets APPLY_REFUSED", data));
+      check(data[ERR_APPLY_REFUSED], $sformatf(
+            "ERR %08h: the dropped apply sets APPLY_REFUSED", data));
       rd(ADDR_STATUS, data);
       check(!data[2], $sformatf("STATUS %08h: no apply pending after the reset", data));
       for (int l = 0; l < LANES; l++) rd_expect(BASE_SKEW + 4 * l, 0);
@@ -3028,8 +3029,27 @@ package tic_tests_pkg;
          7'b0, enable, 3'b0, 5'(est_ref), 3'b0, 5'(block_log2), 2'b0, 5'(beta_k), recursive});
     endtask
 
-    task set_og(int offset_shift, int gain_shift);
-      wr(ADDR_OG_GAIN, {20'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
+    task set_og(int offset_shift, int gain_shift, int ramp = 9);
+      wr(ADDR_OG_GAIN, {12'b0, 4'(ramp), 4'b0, 4'(gain_shift), 4'b0, 4'(offset_shift)});
+    endtask
+
+    // OG_COUNT against the model's loop counts of the running mode
+    task check_loop_count(string tag, output int count[2]);
+      bit [31:0] data;
+      int m;
+      rd(ADDR_OG_COUNT, data);
+      model_sync();
+      m = sb.model.view_mode;
+      for (int g = 0; g < 2; g++) begin
+        count[g] = int'(data[16*g+:16]);
+        check(count[g] == sb.model.loop_count[m][g], $sformatf(
+              "%s: OG_COUNT group %0d reads %0d, the model counts %0d",
+              tag,
+              g,
+              count[g],
+              sb.model.loop_count[m][g]
+              ));
+      end
     endtask
 
     // Wait for count more window decisions of the model
@@ -3234,15 +3254,17 @@ package tic_tests_pkg;
       end
     endtask
 
-    task converge(string tag);
+    task converge(string tag, output int count[2]);
       real worst_offset[2];
       real worst_image [2];
       int  status;
       int  decided;
       int  loops;
+      int  first_count [2];
       model_sync();
       decided = sb.model.decisions;
       loops   = sb.model.loop_runs;
+      check_loop_count({tag, " start"}, first_count);
       wait_decisions(200);
       read_working_set_all();
       read_plane_status();
@@ -3252,6 +3274,16 @@ package tic_tests_pkg;
             sb.model.loop_runs - loops,
             sb.model.decisions - decided
             ));
+      check_loop_count(tag, count);
+      for (int g = 0; g < LANES / channels(); g++) begin
+        check(count[g] - first_count[g] >= 180, $sformatf(
+              "%s group %0d: OG_COUNT rose from %0d to %0d over 200 windows",
+              tag,
+              g,
+              first_count[g],
+              count[g]
+              ));
+      end
       check_against_frontend();
       measure_spurs(tag, worst_offset, worst_image, status);
       for (int g = 0; g < LANES / channels(); g++) begin
@@ -3264,6 +3296,9 @@ package tic_tests_pkg;
 
     virtual task body();
       int beta = 12;
+      int single[2];
+      int dual[2];
+      int back[2];
       quiet_mismatch(0.02, 16.0);
       env.fe.noise_rms = tic_frontend::noise_for_snr(1500.0, 60.0);
       tone_inputs(1500.0);
@@ -3273,9 +3308,24 @@ package tic_tests_pkg;
       set_og(1, 2);
       set_est(1, beta);
       note($sformatf("BETA_K %0d", beta));
-      converge("single");
+      converge("single", single);
+      check_loop_count("single before the switch", single);
       switch_mode_now(1);
-      converge("dual");
+      check_loop_count("dual after the switch", dual);
+      check(dual[0] == 0 && dual[1] == 0, $sformatf(
+            "dual-input mode starts from count zero (%0d, %0d)", dual[0], dual[1]));
+      converge("dual", dual);
+
+      // The single-input context keeps its count across the switches
+      switch_mode_now(0);
+      wait_decisions(2);
+      check_loop_count("single again", back);
+      check(back[0] >= single[0] && back[0] <= single[0] + 3 && back[1] == 0, $sformatf(
+            "single-input count resumes from %0d (%0d), group 1 stays 0 (%0d)",
+            single[0],
+            back[0],
+            back[1]
+            ));
       check(sb.model.seq[0][0].state == SEQ_SETTLE && sb.model.seq[1][0].state == SEQ_SETTLE,
             "no acquisition started");
     endtask
@@ -3557,7 +3607,7 @@ package tic_tests_pkg;
         set_est(1, rng.range(4, 20), rng.range(4, 10), 1'(rng.range(0, 1)), rng.range(0, LANES - 1
                 ));
         1: wr(ADDR_EST_WINDOW, 32'(rng.range(8, 9)));
-        2: set_og(rng.range(0, 4), rng.range(0, 4));
+        2: set_og(rng.range(1, 4), rng.range(1, 4), rng.range(0, 10));
         3: wr(ADDR_TRACK_GAIN, {19'b0, 5'(rng.range(8, 14)), 3'b0, 5'(rng.range(2, 6))});
         4: wr(ADDR_QUAL_BW_LO, 32'(rng.range(0, 400)));
         5: begin
@@ -3856,8 +3906,8 @@ package tic_tests_pkg;
       env.traffic.sync_period = 0;
       hw_reset();
       wr(ADDR_ACQ_SETTLED, 255);
-      // GAIN_SHIFT 0 corrects 1 to 2 times the measured error and drives gains to the clamps
-      set_og(0, 1);
+      // The fastest loops allowed, without the ramp
+      set_og(1, 1, 0);
       set_est(1, 8);
       watch_means("single", 12);
       switch_mode_now(1);
@@ -4198,6 +4248,7 @@ package tic_tests_pkg;
       rd_expect(ADDR_QUAL_STATUS, 0);
       rd_expect(ADDR_QUAL_COUNT, 0);
       rd_expect(ADDR_EST_STATUS, 0);
+      rd_expect(ADDR_OG_COUNT, 0);
       rd_expect(ADDR_SNAPSHOT, 0);
       rd_expect(ADDR_CAPTURE_CTRL, 0);
       for (int l = 0; l < LANES; l++) rd_expect(BASE_ACQ_EST + 4 * l, 0);
@@ -4219,7 +4270,7 @@ package tic_tests_pkg;
       rd_expect(ADDR_QUAL_VAR, 32768);
       rd_expect(ADDR_QUAL_SPREAD, 16384);
       rd_expect(ADDR_TRACK_GAIN, 32'h0000_0C01);
-      rd_expect(ADDR_OG_GAIN, 32'h0000_0303);
+      rd_expect(ADDR_OG_GAIN, 32'h0009_0101);
       rd_expect(ADDR_ACQ_PASSES, 3);
       rd_expect(ADDR_ACQ_SETTLED, 16);
       rd_expect(ADDR_TRIM_THRESHOLD, 3146);
@@ -4238,7 +4289,7 @@ package tic_tests_pkg;
     // Writes that complete with PSLVERR and leave the register as it was
     task refused_writes();
       int unmapped[$] = '{
-          'h1050,
+          'h1054,
           'h10FC,
           'h1104,
           'h1318,
@@ -4258,6 +4309,7 @@ package tic_tests_pkg;
           ADDR_QUAL_STATUS,
           ADDR_QUAL_COUNT,
           ADDR_EST_STATUS,
+          ADDR_OG_COUNT,
           BASE_ACQ_EST,
           BASE_SNAP,
           BASE_SNAP + 'h804,
@@ -4300,6 +4352,9 @@ package tic_tests_pkg;
       wr(ADDR_TRACK_GAIN, 32'h0000_0C24, 1'b1);
       wr(ADDR_OG_GAIN, 32'h0000_0211, 1'b1);
       wr(ADDR_OG_GAIN, 32'h0000_1201, 1'b1);
+      wr(ADDR_OG_GAIN, 32'h0009_0100, 1'b1);  // OFFSET_SHIFT 0
+      wr(ADDR_OG_GAIN, 32'h0009_0001, 1'b1);  // GAIN_SHIFT 0
+      wr(ADDR_OG_GAIN, 32'h0019_0101, 1'b1);
       wr(ADDR_ACQ_PASSES, 0, 1'b1);
       wr(ADDR_ACQ_PASSES, 16, 1'b1);
       wr(ADDR_ACQ_SETTLED, 256, 1'b1);
@@ -4355,7 +4410,9 @@ package tic_tests_pkg;
           end
           4: begin
             address = ADDR_OG_GAIN;
-            value   = {20'b0, 4'(rng.range(0, 15)), 4'b0, 4'(rng.range(0, 15))};
+            value = {
+              12'b0, 4'(rng.range(0, 15)), 4'b0, 4'(rng.range(1, 15)), 4'b0, 4'(rng.range(1, 15))
+            };
           end
           5: begin
             address = ADDR_ACQ_PASSES;
