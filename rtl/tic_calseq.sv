@@ -86,7 +86,7 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] acquire_d;
   logic [GROUPS-1:0] acquire_q;
-  logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a landing or a pass clear
+  logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a pass clear or its landing
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
   logic [GROUPS-1:0] pass_accepted;
   logic [GROUPS-1:0] pass_clear;  // a pass starts or repeats
@@ -407,14 +407,16 @@ module tic_calseq
 
   // LANDING TO CLEAR
   // C restarts with the first window whose first slot is not before the landing slot. tic_msd
-  // binds a clear seen in the cycle before edge S + 16 to window S.
+  // binds a clear seen in the cycle before edge S + 16 to window S. Only acquisition landings clear
+  // it. A tracking landing moves one code with its compensation on the same frame, so C stays
+  // valid up to the step error and the tracker keeps its update rate.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_delay_q  <= '0;
       land_groups_q <= '0;
     end else begin
-      land_delay_q <= {land_delay_q[LAND_DELAY-2:0], auto_status_i.landed};
-      if (auto_status_i.landed) begin
+      land_delay_q <= {land_delay_q[LAND_DELAY-2:0], auto_status_i.landed_acquire};
+      if (auto_status_i.landed_acquire) begin
         land_groups_q <= auto_status_i.landed_groups;
       end
     end
@@ -577,10 +579,10 @@ module tic_calseq
     end
   end
 
-  // A window decided between a landing or a pass start and the clear that follows it still holds
-  // an old block, so neither the solver nor the tracker may use it. The clear binds to a window
-  // start at the tap and acts when that slot reaches the estimators, after the decision of the
-  // window before, so the windows decided in between have full counts.
+  // A window decided between an acquisition landing or a pass start and the clear that follows it
+  // holds an old block, so neither the solver nor the tracker may use it. The clear binds to a
+  // window start at the tap and acts when that slot reaches the estimators, after the decision of
+  // the window before, so the windows decided in between have full counts.
   logic window_taken;  // window_i.start as the estimators take the first slot
 
   tic_est_delay #(
