@@ -485,11 +485,13 @@ module tic_calseq
         frac_q[mode_q][write_lane] <= track_hold_q.frac[write_lane];
       end
 
-      // Offset and gain fractions go with their write-backs, even where the port drops them
+      // Offset and gain fractions go with their write-backs, even where the port drops them. When
+      // Pm was zero the gain fractions stay as they are, so a calibration reset since the read
+      // point keeps them cleared.
       if (loop_write_o.valid && write_kind == 2'd0) begin
         offset_frac_q[mode_q][write_lane] <= og_result_i.offset_frac[write_lane];
       end
-      if (loop_write_o.valid && write_kind == 2'd1) begin
+      if (loop_write_o.valid && write_kind == 2'd1 && !og_result_i.gain_kept[write_group]) begin
         gain_frac_q[mode_q][write_lane] <= og_result_i.gain_frac[write_lane];
       end
 

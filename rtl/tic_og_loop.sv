@@ -529,6 +529,11 @@ module tic_og_loop
     end else if (run_i.run) begin
       result_q <= '0;
     end else begin
+      if (busy_q && count_q == phase_t'(NORM_COUNT)) begin
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          result_q.gain_kept[group] <= groups_q[group] && power_avg_q[group] == '0;
+        end
+      end
       if (stage_valid_q[ST_SAT] && groups_q[stage_group_q[ST_SAT]]) begin
         result_q.offset[stage_index_q[ST_SAT]] <= offset_clamped[BASE_O_W-1:OG_FRAC_W];
         result_q.offset_frac[stage_index_q[ST_SAT]] <= {

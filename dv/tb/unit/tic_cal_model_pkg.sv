@@ -241,6 +241,7 @@ package tic_cal_model_pkg;
   // OFFSET AND GAIN LOOPS
   // count[g] is N of group g, and sum_z[l] and sum_q[l] are W1 and W2 of channel l. The new values
   // of the groups in request.groups are returned with their fractions, and every other lane is zero.
+  // gain_kept marks a group whose Pm is zero, so its gains and fractions are left as they are.
   function automatic og_result_t model_og_loop(og_run_t request, coef_set_t work,
                                                wide_t count[GROUPS], wide_t sum_z[LANES],
                                                wide_t sum_q[LANES]);
@@ -274,6 +275,7 @@ package tic_cal_model_pkg;
       power_mean = sum_m2 >>> kappa;
       lambda = int'(bitlen(power_mean)) - 1;
       h = lambda + int'(request.gain_shift[g]) - 33;
+      result.gain_kept[g] = power_mean == 0;
 
       for (int unsigned c = 0; c < ways; c++) begin
         int unsigned lane = base + c;
