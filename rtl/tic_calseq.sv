@@ -214,8 +214,8 @@ module tic_calseq
     for (int g = 0; g < GROUPS; g++) begin
       decide_d[g] = run_ok && groups_present[g] && pass_q[g];
       loops_d[g] = decide_d[g] && og_taken_i[g];
-      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
-                   pass_state_q[mode][g] == PASS_COLLECT &&
+      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] &&
+                   state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?

@@ -1,4 +1,4 @@
-// Offset and gain loop updates of the groups that ran, from the held window sums, one lane per cycle.
+// Offset and gain loop updates from the held window sums, one lane per cycle.
 module tic_og_loop
   import tic_pkg::*;
 (
@@ -408,10 +408,12 @@ module tic_og_loop
   offset_sum_t                         offset_clamped;
   gain_sum_t                           gain_clamped;
   rc_t                                 gain_neg_clamp;
+  up_t                                 resolved_up;
 
   // M1 and M2 fit their formats, because W1 and W2 sum at most 2^nu values.
-  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< up_q[stage_group_q[ST_RESOLVE]];
-  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << up_q[stage_group_q[ST_RESOLVE]];
+  assign resolved_up = up_q[stage_group_q[ST_RESOLVE]];
+  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< resolved_up;
+  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << resolved_up;
 
   assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
       (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
@@ -566,7 +568,8 @@ module tic_og_loop
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
       run_counts_ok[group] = !run_i.groups[group] ||
-          (sums_i.count[group] != '0 && sums_i.count[group] <= (win_count_t'(1) << WINDOW_LOG2_MAX));
+          (sums_i.count[group] != '0 &&
+           sums_i.count[group] <= (win_count_t'(1) << WINDOW_LOG2_MAX));
       scaled_fit[group] = !groups_q[group] ||
           ($signed(scaled_mean_wide[group][SUM1_W+SCALE_MAX-1:SCALED1_W-1]) inside {0, -1} &&
            scaled_power_wide[group][SUM2_W+SCALE_MAX-1:SCALED2_W] == '0);

@@ -497,7 +497,7 @@ package tic_pkg;
     gain_t [LANES-1:0]    gain;
     og_frac_t [LANES-1:0] offset_frac;
     og_frac_t [LANES-1:0] gain_frac;
-    logic [GROUPS-1:0]    gain_kept;  // Pm was zero, gains and fractions are left as they are
+    logic [GROUPS-1:0]    gain_kept;  // Pm was zero, the gains and fractions stay
   } og_result_t;
 
   // Sequencer to tic_trim. acquire and track are high in the cycle before edge E + CAL_EVENT, learn in

@@ -30,6 +30,7 @@ module tic_csr_tb;
   localparam logic [15:0] ADDR_LEARN_PERIOD = 16'h1044;
   localparam logic [15:0] ADDR_LEARN_SHIFT = 16'h1048;
   localparam logic [15:0] ADDR_EST_STATUS = 16'h104C;
+  localparam logic [15:0] ADDR_OG_COUNT = 16'h1050;
   localparam logic [15:0] ADDR_SNAPSHOT = 16'h1100;
   localparam logic [15:0] BASE_ACQ_EST = 16'h1200;
   localparam logic [15:0] BASE_WEIGHT_SINGLE = 16'h1300;
@@ -262,6 +263,7 @@ tic_csr u_dut (
     check(cal_cfg.track_floor == track_gain[12:8], "cfg track_floor");
     check(cal_cfg.offset_shift == og_gain[3:0], "cfg offset_shift");
     check(cal_cfg.gain_shift == og_gain[11:8], "cfg gain_shift");
+    check(cal_cfg.og_ramp == og_gain[19:16], "cfg og_ramp");
     check(cal_cfg.acq_passes == get_reg(ADDR_ACQ_PASSES) [3:0], "cfg acq_passes");
     check(cal_cfg.acq_settled == get_reg(ADDR_ACQ_SETTLED) [7:0], "cfg acq_settled");
     check(cal_cfg.trim_threshold == get_reg(ADDR_TRIM_THRESHOLD) [15:0], "cfg trim_threshold");
@@ -315,7 +317,7 @@ tic_csr u_dut (
     expected_reg[ADDR_QUAL_VAR] = 32768;
     expected_reg[ADDR_QUAL_SPREAD] = 16384;
     expected_reg[ADDR_TRACK_GAIN] = 32'h0000_0C01;
-    expected_reg[ADDR_OG_GAIN] = 32'h0000_0303;
+    expected_reg[ADDR_OG_GAIN] = 32'h0009_0101;
     expected_reg[ADDR_ACQ_PASSES] = 3;
     expected_reg[ADDR_ACQ_SETTLED] = 16;
     expected_reg[ADDR_TRIM_THRESHOLD] = 3146;
@@ -337,6 +339,7 @@ tic_csr u_dut (
     apb_expect(ADDR_QUAL_STATUS, 0);
     apb_expect(ADDR_QUAL_COUNT, 0);
     apb_expect(ADDR_EST_STATUS, 0);
+    apb_expect(ADDR_OG_COUNT, 0);
     apb_expect(ADDR_SNAPSHOT, 0);
     for (int l = 0; l < M; l++) begin
       apb_expect(BASE_ACQ_EST + 16'(4 * l), 0);
@@ -362,7 +365,7 @@ tic_csr u_dut (
     unmapped = '{
         16'h0044,
         16'h007C,
-        16'h1050,
+        16'h1054,
         16'h10FC,
         16'h1104,
         16'h11FC,
@@ -395,7 +398,7 @@ tic_csr u_dut (
       unmapped.push_back(capture_addr(3, 15));
       unmapped.push_back(capture_addr(3, 17));
     end
-    read_only = '{ADDR_QUAL_STATUS, ADDR_QUAL_COUNT, ADDR_EST_STATUS, BASE_ACQ_EST};
+    read_only = '{ADDR_QUAL_STATUS, ADDR_QUAL_COUNT, ADDR_EST_STATUS, ADDR_OG_COUNT, BASE_ACQ_EST};
     read_only.push_back(BASE_ACQ_EST + 16'(4 * (M - 1)));
     read_only.push_back(snap_addr(0, 0, 0));
     read_only.push_back(snap_addr(5, M - 1, 2));
@@ -461,9 +464,13 @@ tic_csr u_dut (
     try_write(ADDR_TRACK_GAIN, 32'h0000_1F1F, 1);
     try_write(ADDR_TRACK_GAIN, 32'h0000_1F00, 1);
 
-    try_write(ADDR_OG_GAIN, 32'h0000_0010, 0);
-    try_write(ADDR_OG_GAIN, 32'h0000_1000, 0);
-    try_write(ADDR_OG_GAIN, 32'h0000_0F0F, 1);
+    try_write(ADDR_OG_GAIN, 32'h0000_0110, 0);
+    try_write(ADDR_OG_GAIN, 32'h0000_1101, 0);
+    try_write(ADDR_OG_GAIN, 32'h0010_0101, 0);
+    try_write(ADDR_OG_GAIN, 32'h0000_0100, 0);
+    try_write(ADDR_OG_GAIN, 32'h0000_0001, 0);
+    try_write(ADDR_OG_GAIN, 32'h000F_0F0F, 1);
+    try_write(ADDR_OG_GAIN, 32'h0000_0101, 1);
 
     try_write(ADDR_ACQ_PASSES, 0, 0);
     try_write(ADDR_ACQ_PASSES, 16, 0);
@@ -553,7 +560,8 @@ tic_csr u_dut (
       try_write(ADDR_QUAL_POWER, $urandom, 1);
       foreach (half_regs[i]) try_write(half_regs[i], $urandom_range(0, 65535), 1);
       try_write(ADDR_TRACK_GAIN, 32'(track_init) | (32'($urandom_range(track_init, 31)) << 8), 1);
-      try_write(ADDR_OG_GAIN, 32'($urandom_range(0, 15)) | (32'($urandom_range(0, 15)) << 8), 1);
+      try_write(ADDR_OG_GAIN, 32'($urandom_range(1, 15)) | (32'($urandom_range(1, 15
+                )) << 8) | (32'($urandom_range(0, 15)) << 16), 1);
       try_write(ADDR_ACQ_PASSES, $urandom_range(1, 15), 1);
       try_write(ADDR_ACQ_SETTLED, $urandom_range(0, 255), 1);
       try_write(ADDR_TRIM_THRESHOLD, $urandom_range(1048, 31457), 1);
@@ -619,6 +627,7 @@ tic_csr u_dut (
         qual_status.count[g] = 16'($urandom);
         cal_status.state[g] = cal_state_e'($urandom_range(0, 2));
         cal_status.passes[g] = 4'($urandom);
+        cal_status.og_count[g] = 16'($urandom);
       end
       cal_status.clamps = 16'($urandom);
       msd_state.valid   = 2'($urandom);
@@ -643,6 +652,7 @@ tic_csr u_dut (
         2'(cal_status.state[0])
       };
       apb_expect(ADDR_EST_STATUS, expected);
+      apb_expect(ADDR_OG_COUNT, {cal_status.og_count[1], cal_status.og_count[0]});
       for (int l = 0; l < M; l++) begin
         apb_expect(BASE_ACQ_EST + 16'(4 * l), 32'(signed'(cal_status.acq_est[l])));
       end
@@ -654,6 +664,7 @@ tic_csr u_dut (
     cal_status.state = '{default: CAL_SETTLE};
     cal_status.passes = '0;
     cal_status.clamps = '0;
+    cal_status.og_count = '0;
     cal_status.acq_est = '0;
     msd_state.valid = '0;
   endtask
