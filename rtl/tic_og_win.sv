@@ -19,6 +19,11 @@ module tic_og_win
   localparam int unsigned POWER_HIGH_W = WIN_POWER_W - WIN_POWER_LOW_W;
   localparam win_count_t COUNT_MAX = win_count_t'(1) << WINDOW_LOG2_MAX;
 
+  // Group of a logical lane in a mode
+  function automatic logic lane_group(input mode_e mode, input int unsigned lane);
+    return mode == MODE_DUAL && lane >= HALF_LANES;
+  endfunction
+
   // SLOT GATING
   // The sums take slot n at edge n + 47, one edge ahead of the recursive estimators, so in the
   // cycle of the decision they hold exactly slots S to E and the decision edge copies them.
@@ -33,7 +38,7 @@ module tic_og_win
       add_group[group] = terms_i.update && terms_i.eligible[group];
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      add[lane] = add_group[terms_i.mode==MODE_DUAL&&lane>=HALF_LANES];
+      add[lane] = add_group[lane_group(terms_i.mode, lane)];
     end
   end
 
@@ -67,7 +72,8 @@ module tic_og_win
   assign held_o.count = held_count_q;
   assign taken_o = taken_q;
 
-  // The restart flag and BETA_K serve the recursive estimators, and every decision is taken here.
+  // The restart flag and BETA_K serve the recursive estimators, and the sums are copied at every
+  // decision, whether the window passed or not.
   logic unused_terms;
   assign unused_terms = ^{terms_i.restart, terms_i.beta_k, decision_i.pass};
 
