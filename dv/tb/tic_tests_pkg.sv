@@ -3305,7 +3305,9 @@ package tic_tests_pkg;
       env.traffic.sync_period = 0;
       hw_reset();
       wr(ADDR_ACQ_SETTLED, 255);
-      set_og(1, 2);
+      // A gain loop at GAIN_SHIFT 2 removes c / (n + 1) of the error per window with c below one,
+      // so its error falls slower than 1 / n and misses the accuracy checks after 200 windows.
+      set_og(1, 1);
       set_est(1, beta);
       note($sformatf("BETA_K %0d", beta));
       converge("single", single);
