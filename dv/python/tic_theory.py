@@ -59,6 +59,7 @@ LOOP_SEEDS = tuple(range(1, 21))
 LOOP_LANES = {4: 8, 8: 8, 16: 32, 32: 32}  # M of the build that runs each K
 # Weights w(1,0), w(1,1), w(2,0), w(2,1), w(3,0), w(3,1) of the estimator notes, 0.2 fs Gaussian set
 NOTE_WEIGHTS = {
+    4: (1.0, -2.369, 1.194, 0.0, -0.566, 0.566),
     8: (1.0, 0.852, -0.559, -0.159, 0.134, 0.003),
     16: (1.0, 0.849, -0.537, -0.107, 0.104, -0.006),
     32: (1.0, 0.869, -0.543, -0.130, 0.111, 0.000),
@@ -957,6 +958,78 @@ def loop_gain_section():
     print()
 
 
+# TRACKER FLOOR
+
+# Settings of the RMSE runs: name, weights (None for lag 1 with no filter), TRACK_INIT, TRACK_FLOOR, BETA_K
+FLOOR_RUNS = (("reset weights", None, 1, 12, 12), ("0.2 fs Gaussian set", NOTE_WEIGHTS, 1, 12, 12))
+FLOOR_LONGEST = 1 << 22
+
+
+def loop_noise_variance(gains, init, floor, beta_k, windows, window_log2=LOOP_WINDOW_LOG2):
+    """Variance of d per mode after each window of tracking, for white error of unit variance per window in the
+    committed state, with the recursion and first update of mode_residual. Covariance of (d, state) per mode."""
+    gains = np.asarray(gains, float)
+    hold = (1.0 - 2.0**-beta_k) ** (1 << window_log2)
+    rest = 1.0 - hold
+    var_d = np.zeros_like(gains)
+    cov = np.zeros_like(gains)
+    var_s = np.zeros_like(gains)
+    weight = 0.0
+    updates = 0
+    history = np.zeros((windows, len(gains)))
+    for index in range(windows):
+        var_s = hold**2 * var_s + 2 * hold * rest * gains * cov + (rest * gains) ** 2 * var_d + rest**2
+        cov = hold * cov + rest * gains * var_d
+        weight = hold * weight + rest
+        if (index + 1) << window_log2 >= 1 << min(beta_k + 2, 17):
+            step = 2.0 ** -schedule_shift(updates, init, floor) / weight
+            var_d = var_d - 2 * step * cov + step**2 * var_s
+            cov = cov - step * var_s
+            updates += 1
+        history[index] = var_d
+    return history
+
+
+def tracker_floor_section():
+    """Eq. (15) RMSE of the block's tracker on Gaussian input: the theory floor of its estimator over all frames,
+    and the same estimator averaged by the loop over the tracking frames only (after settling and the passes)."""
+    model = gaussian_model()
+    window = 1 << LOOP_WINDOW_LOG2
+    pass_windows = (1 << LOOP_BLOCK_LOG2 >> LOOP_WINDOW_LOG2) + 3
+    before = LOOP_SETTLED + LOOP_PASSES * pass_windows
+    print("Tracker floor: eq. (15) RMSE in Ts on Gaussian input flat to 0.2 fs, W = 256. Floor over all 2^17")
+    print(f"frames; the loop's RMSE, with tracking from window {before} and the loop's own averaging of the")
+    print("recursive state; the loop factor against a plain average of the tracking windows; frames at which")
+    print(f"the loop's RMSE first reaches {TARGET} Ts, and its value at {FLOOR_LONGEST} frames")
+    for name, weights, init, floor, beta_k in FLOOR_RUNS:
+        for ways in WAYS:
+            if weights is None:
+                variant = Variant(name, [(1, 0)], [1.0], True)
+                taps = np.array([1.0, 0.0, 0.0])
+            else:
+                variant = Variant(name, stencil_elements(3, 2), weights[ways], True)
+            evaluate_variant(variant, ways, model)
+            if weights is not None:
+                taps = ring_taps(variant, ways)
+            _, _, spectra, skew, _ = analyse_variant(variant, ways, model)
+            variances = mode_variances(variant.weights, spectra, skew) * FRAMES / window
+            gains = modal_loop_gains(variant, taps, ways, model)
+            history = loop_noise_variance(gains, init, floor, beta_k, FLOOR_LONGEST // window - before)
+            rmse = np.sqrt(2.0 / (ways - 1) * (history * gains**2) @ variances)
+            tracked = FRAMES // window - before
+            factor = rmse[tracked - 1] / np.sqrt(2.0 / (ways - 1) * variances.sum() / tracked)
+            # first window from which the RMSE stays at or below the target, once the loop has started
+            held = np.flip(np.logical_and.accumulate(np.flip((rmse <= TARGET) & (history.max(1) > 0))))
+            frames = f"{(np.argmax(held) + 1 + before) * window}" if held.any() else "never"
+            filter_text = ", ".join(f"{tap:+.3f}" for tap in taps)
+            print(
+                f"  {name}, TRACK_GAIN {init}/{floor}, BETA_K {beta_k}, K = {ways:2d}: floor {variant.theory[ways]:.5f}, "
+                f"loop {rmse[tracked - 1]:.5f} (factor {factor:.2f}), {TARGET} Ts at {frames} frames, "
+                f"{rmse[-1]:.5f} at {FLOOR_LONGEST}; filter {filter_text}"
+            )
+    print()
+
+
 def odd_bin(freq, points=8192):
     return (int(np.floor(freq * points + 0.5)) | 1) / points
 
@@ -983,7 +1056,7 @@ def image_spur(residual, freq):
 def tone_tracking(ways, freq, seed, step_error, settings):
     """Blind calibration of one group on a tone, gains and offsets known: settling, acquisition passes split into trim
     codes and fine skews with a wrong true step, then the lag-1 tracker of the specification with its gain schedule,
-    tracking events, landings and clears. Returns the final sampling errors and counts."""
+    tracking events and landings, which keep C. Returns the final sampling errors and counts."""
     init, floor, beta_k = settings
     lanes = LOOP_LANES[ways]
     window = 1 << LOOP_WINDOW_LOG2
@@ -1024,12 +1097,7 @@ def tone_tracking(ways, freq, seed, step_error, settings):
     updates = 0
     events = 0
     changes = []  # (slot, new codes or None, new fine skews)
-    clear_at = None
     while slot + window <= FRAMES:
-        if clear_at is not None and slot >= clear_at:
-            msd[:] = 0.0
-            seen = 0
-            clear_at = None
         eff_rows = np.tile(effective(), (window + 3, 1))
         fine_rows = np.tile(fine, (window + 3, 1))
         due = sorted((change for change in changes if change[0] < slot + window), key=lambda change: change[0])
@@ -1037,7 +1105,6 @@ def tone_tracking(ways, freq, seed, step_error, settings):
         for when, new_code, new_fine in due:
             if new_code is not None:
                 code = new_code
-                clear_at = -(-when // window) * window
             fine = new_fine
             eff_rows[when - slot + 2 :] = effective()
             fine_rows[when - slot + 2 :] = fine
@@ -1216,9 +1283,14 @@ def main():
     parser.add_argument("--quick", action="store_true", help="Experiment 1 and a short RMSE check only")
     parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
     parser.add_argument("--loop", action="store_true", help="the tracking loop sections only")
+    parser.add_argument("--floor", action="store_true", help="the tracker floor section only")
     args = parser.parse_args()
     start = time.time()
     try:
+        if args.floor:
+            tracker_floor_section()
+            print(f"passed in {time.time() - start:.1f} s")
+            return 0
         if args.loop:
             loop_gain_section()
             loop_tone_section(args.workers)
@@ -1234,6 +1306,7 @@ def main():
             measured = monte_carlo_section(fixed, searched, recommended_name, model, args.workers)
             verdict_section(fixed, searched, measured, recommended_name)
             loop_gain_section()
+            tracker_floor_section()
             loop_tone_section(args.workers)
     except CheckError as error:
         print(f"FAILED: {error}", file=sys.stderr)
