@@ -113,22 +113,27 @@ $(addprefix tb-,$(BUILDS)): tb-%:
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
 
 # LONG RMSE RUNS
-# Outside CI. Each skew RMSE test runs RMSE_FRAMES frames and prints, per group, the first multiple of
-# 2^14 frames from which the eq. (15) RMSE stays at or below 0.002 Ts (held_from, residual_held_from,
-# -1 when never). Its own check at 2^17 frames still fails where the target is missed there, so the
-# target fails only on a run without a summary or with a scoreboard mismatch.
+# Outside CI. Each skew RMSE test runs RMSE_FRAMES frames and prints, per group, its figures at 2^17
+# frames and the first multiple of 2^14 frames from which the eq. (15) RMSE stays at or below 0.002 Ts
+# (held_from, residual_held_from, -1 when never). Its own check at 2^17 frames still fails where the
+# target is missed there, so this target fails only on a run without a summary or with a scoreboard
+# mismatch. RMSE_ARGS adds plusargs to every run, for example other tracker weights.
 RMSE_FRAMES ?= 1048576
+RMSE_SEEDS ?= 1
 RMSE_RUNS ?= small:cal_rmse_dual small:cal_rmse_single large:cal_rmse_dual large:cal_rmse_single
+RMSE_ARGS ?=
 
 .PHONY: rmse-long
 
 rmse-long: tb-small tb-large
-	@for run in $(RMSE_RUNS); do echo "$${run/:/ } 1 +FRAMES=$(RMSE_FRAMES)"; done \
+	@for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
+	  echo "$${run/:/ } $$seed $(strip +FRAMES=$(RMSE_FRAMES) $(RMSE_ARGS))"; done; done \
 	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
-	@status=0; for run in $(RMSE_RUNS); do log=$(BUILD)/test/$${run/:/_}_1.log; \
+	@status=0; for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
+	  log=$(BUILD)/test/$${run/:/_}_$$seed.log; \
 	  grep -h "SUMMARY rmse" $$log || { echo "no RMSE summary in $$log"; status=1; }; \
 	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
-	done; exit $$status
+	done; done; exit $$status
 
 # COVERAGE
 # Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.

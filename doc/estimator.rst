@@ -412,3 +412,114 @@ measured recommended tracker):
 No estimator that we found to be stable on tones and blind to gains meets 0.002 Ts at K = 8, 16 or 32
 within 2^17 frames. Because the floor falls as 1 / sqrt(N), the recommended tracker would need about
 1.3 times (K = 8), 1.7 times (K = 16) and 2.3 times (K = 32) as many frames.
+
+Tracking landings
+-----------------
+
+A tracking event moves one trim code of every channel whose d has passed TRIM_THRESHOLD, and on the
+same frame lands the opposite change of d, one learned step. The corrected output of that channel
+therefore moves only by the step error, the difference between the true and the learned step. It is at
+most 20% of a step (0.0004 Ts at the reset step) with the reset steps, and step learning is meant to
+shrink it. The MSDs measured before the landing still describe the corrected output to within that
+error, so a tracking landing keeps C. The step error enters C through the recursion like any other
+change of skew, and the tracker removes it.
+
+An acquisition landing still clears C. A pass moves several codes at once by its own estimate, so the
+block measured before it no longer describes the output.
+
+The first design cleared C at every landing. On Gaussian input nearly every update in the first part of
+tracking moved some channel past TRIM_THRESHOLD, each landing cleared C, and the next update waited
+2^(BETA_K + 2) eligible slots (64 windows at the reset BETA_K of 12) for the recursion to settle. Only a
+few updates ran in 2^17 frames, and the sampling error left was two to four times the floor. With C
+kept, the tracker updates on every qualified window.
+
+Block against theory
+--------------------
+
+The RMSE tests (``cal_rmse_single`` for K = 8 and 32, ``cal_rmse_dual`` for K = 4 and 16) run the block
+at the reset settings, so the tracker uses lag 1 with no filter. They print two figures per group. The
+checked eq. (15) figure compares the block's own skew estimate, (code - 64) x learned step + d, with the
+true skews. The residual is the sampling error that the front end leaves after the trims and the
+corrector, and it is the figure that the estimator's noise floor governs. The estimate also carries
+every learned step error times the channel's distance from code 64.
+
+``make theory`` gives three figures for the same estimator: its floor over all 2^17 frames, the
+tracker's RMSE when it only averages the frames after settling and the three passes (391 of 512
+windows) with the weighting that its gain schedule and the recursion give them, and the frame count at
+which that tracker first holds 0.002 Ts. The last two come from the tracker floor section of
+``dv/python/tic_theory.py`` (``--floor`` runs it alone).
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Floor
+     - Tracker, theory
+     - Residual, block
+     - Own estimate, block
+     - Tracker holds 0.002 Ts, theory
+     - Residual holds 0.002 Ts, block
+   * - 4
+     - 0.0030
+     - 0.0040
+     - 0.0050 (0.0016, 0.0045)
+     - 0.0110 (0.0027, 0.0080)
+     - 374,528
+     - 311,296 and 376,832
+   * - 8
+     - 0.0032
+     - 0.0043
+     - 0.0056 (0.0048)
+     - 0.061 (0.0117)
+     - 421,888
+     - 196,608
+   * - 16
+     - 0.0041
+     - 0.0054
+     - (0.0056, 0.0067)
+     - (0.0068, 0.0129)
+     - 665,344
+     - 933,888 and 557,056
+   * - 32
+     - 0.0058
+     - 0.0077
+     - (0.0206)
+     - (0.0206)
+     - beyond 2^20 (0.0022 at 2^20)
+     - beyond 2^20 (0.0028 at 2^20)
+
+RMSE figures are in Ts at 2^17 frames, and frame counts are where the figure reaches 0.002 Ts and
+stays there. Block figures in brackets are seed 1, one per group, from ``make rmse-long`` (2^20
+frames). The others are RMS values over the groups of seeds 1 to 6 at 2^17 frames, from the same target
+with ``RMSE_SEEDS="2 3 4 5 6" RMSE_FRAMES=131072`` added to seed 1 (the first 2^17 frames of a run do not
+depend on its length). The own estimate never holds 0.002 Ts within 2^20 frames at any K.
+
+The floor and the tracker differ by a factor of 1.33 at every K, for two reasons:
+
+- C is cleared when tracking starts, after 16 settling windows and three passes, so the tracker only
+  averages 391 of the 512 windows (a factor of 1.14).
+- The tracker does not weight its windows evenly. Its gain halves each time the update count doubles,
+  starting at 2^-1, and the recursion at BETA_K = 12 delays every error by about 16 windows (a factor
+  of 1.16).
+
+The residual of the block lies 25% (K = 4) and 31% (K = 8) above the tracker theory, at it for K = 16
+(seed 1), and 2.7 times above it at K = 32 (seed 1). In every run the residual rises to 0.02 to 0.04 Ts during the first
+tracker updates (at 48k frames), two to four times the error that acquisition left, and some seeds keep
+part of that error at 2^17 frames (K = 8, seed 6, 0.0104 Ts). Without seed 6 the K = 8 figure is 0.0040
+Ts, at the theory. The transient is larger than the scalar loop of the model predicts (an overshoot of
+1.4 times), and it is not removed by TRACK_INIT = 2, by BETA_K = 8 or 10, or by turning tracking events
+off (TRIM_THRESHOLD = 31457). Its cause is still open. The start of tracking coincides with the offset and gain loops still converging,
+and we have not yet separated the two.
+
+The own estimate is dominated by the learned steps. On Gaussian input the tracker overshoots in its
+first updates, so d crosses TRIM_THRESHOLD in nearly every window (39 of the 44 tracking events of K = 8
+seed 1 come in the first 71 updates) and the learners are armed while the channels still move. Over
+the six K = 8 seeds the learned steps end 0.07 to 1.39 (RMS over channels) of the true step away from
+it, against 0.08 to 0.15 for the reset step, so learning made them worse in four seeds. A code offset of
+30 and a step error of 10% alone give 0.006 Ts.
+
+With the 0.2 fs Gaussian weights and the ring filter that the model prints for them (passed with
+``RMSE_ARGS``), the
+residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6, 2^17 frames),
+against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve (0.022 and 0.018
+Ts), for the reason above. The RMSE tests keep the reset weights.

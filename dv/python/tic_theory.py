@@ -1000,7 +1000,7 @@ def tracker_floor_section():
     print("Tracker floor: eq. (15) RMSE in Ts on Gaussian input flat to 0.2 fs, W = 256. Floor over all 2^17")
     print(f"frames; the loop's RMSE, with tracking from window {before} and the loop's own averaging of the")
     print("recursive state; the loop factor against a plain average of the tracking windows; frames at which")
-    print(f"the loop's RMSE first reaches {TARGET} Ts, and its value at {FLOOR_LONGEST} frames")
+    print(f"the loop's RMSE reaches {TARGET} Ts and stays there, and its value at {FLOOR_LONGEST} frames")
     for name, weights, init, floor, beta_k in FLOOR_RUNS:
         for ways in WAYS:
             if weights is None:
@@ -1020,11 +1020,11 @@ def tracker_floor_section():
             factor = rmse[tracked - 1] / np.sqrt(2.0 / (ways - 1) * variances.sum() / tracked)
             # first window from which the RMSE stays at or below the target, once the loop has started
             held = np.flip(np.logical_and.accumulate(np.flip((rmse <= TARGET) & (history.max(1) > 0))))
-            frames = f"{(np.argmax(held) + 1 + before) * window}" if held.any() else "never"
+            frames = f"from {(np.argmax(held) + 1 + before) * window} frames" if held.any() else "never"
             filter_text = ", ".join(f"{tap:+.3f}" for tap in taps)
             print(
                 f"  {name}, TRACK_GAIN {init}/{floor}, BETA_K {beta_k}, K = {ways:2d}: floor {variant.theory[ways]:.5f}, "
-                f"loop {rmse[tracked - 1]:.5f} (factor {factor:.2f}), {TARGET} Ts at {frames} frames, "
+                f"loop {rmse[tracked - 1]:.5f} (factor {factor:.2f}), {TARGET} Ts held {frames}, "
                 f"{rmse[-1]:.5f} at {FLOOR_LONGEST}; filter {filter_text}"
             )
     print()
