@@ -419,10 +419,10 @@ Tracking landings
 A tracking event moves one trim code of every channel whose d has passed TRIM_THRESHOLD, and on the
 same frame lands the opposite change of d, one learned step. The corrected output of that channel
 therefore moves only by the step error, the difference between the true and the learned step. It is at
-most 20% of a step (0.0004 Ts at the reset step) with the reset steps, and step learning is meant to
-shrink it. The MSDs measured before the landing still describe the corrected output to within that
-error, so a tracking landing keeps C. The step error enters C through the recursion like any other
-change of skew, and the tracker removes it.
+most 20% of a step (0.0004 Ts) while the step registers hold their reset value, and step learning is
+meant to shrink it. The MSDs measured before the landing still describe the corrected output to within
+that error, so a tracking landing keeps C. The step error enters C through the recursion like any
+other change of skew, and the tracker removes it.
 
 An acquisition landing still clears C. A pass moves several codes at once by its own estimate, so the
 block measured before it no longer describes the output.
@@ -503,13 +503,15 @@ The floor and the tracker differ by a factor of 1.33 at every K, for two reasons
   of 1.16).
 
 The residual of the block lies 25% (K = 4) and 31% (K = 8) above the tracker theory, at it for K = 16
-(seed 1), and 2.7 times above it at K = 32 (seed 1). In every run the residual rises to 0.02 to 0.04 Ts during the first
-tracker updates (at 48k frames), two to four times the error that acquisition left, and some seeds keep
-part of that error at 2^17 frames (K = 8, seed 6, 0.0104 Ts). Without seed 6 the K = 8 figure is 0.0040
-Ts, at the theory. The transient is larger than the scalar loop of the model predicts (an overshoot of
-1.4 times), and it is not removed by TRACK_INIT = 2, by BETA_K = 8 or 10, or by turning tracking events
-off (TRIM_THRESHOLD = 31457). Its cause is still open. The start of tracking coincides with the offset and gain loops still converging,
-and we have not yet separated the two.
+(seed 1), and 2.7 times above it at K = 32 (seed 1). The excess comes from the start of tracking. In
+the K = 8 runs the residual rises during the first tracker updates (48k frames) to 1.5 to 3.2 times
+the error that acquisition left, up to 0.038 Ts, and at K = 32 it reaches 0.034 Ts. Some seeds keep
+part of that error at 2^17 frames (K = 8, seed 6, 0.0104 Ts), and without seed 6 the K = 8 figure is
+0.0040 Ts, at the theory. The overshoot is larger than the scalar loop of the model predicts (1.4
+times the starting error), and it stays with TRACK_INIT = 2, with BETA_K = 8 or 10, and with tracking
+events turned off (TRIM_THRESHOLD = 31457), all set through ``RMSE_ARGS``. Its cause is still open.
+Tracking starts while the offset and gain loops are still converging, and we have not yet separated
+the two.
 
 The own estimate is dominated by the learned steps. On Gaussian input the tracker overshoots in its
 first updates, so d crosses TRIM_THRESHOLD in nearly every window (39 of the 44 tracking events of K = 8
@@ -519,7 +521,6 @@ it, against 0.08 to 0.15 for the reset step, so learning made them worse in four
 30 and a step error of 10% alone give 0.006 Ts.
 
 With the 0.2 fs Gaussian weights and the ring filter that the model prints for them (passed with
-``RMSE_ARGS``), the
-residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6, 2^17 frames),
-against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve (0.022 and 0.018
-Ts), for the reason above. The RMSE tests keep the reset weights.
+``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
+2^17 frames), against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve
+(0.022 and 0.018 Ts), for the reason above. The RMSE tests keep the reset weights.
