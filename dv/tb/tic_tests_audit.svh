@@ -854,6 +854,352 @@ class tic_test_audit_landing extends tic_audit_test;
   endtask
 endclass
 
+// 6. AUTOMATIC EVENTS AGAINST SLOT K - 1
+// A tracking request at edge k is judged on the state after slot k - 1, so a software move that
+// lands on slot k - 1, or an apply taken on that slot, no longer blocks it, while one that lands or
+// is taken on slot k still does. Its held pairs use the steps after the register writes of edge k,
+// so a TRIM_STEP write completing at edge k counts and one at edge k + 1 does not. The expected
+// pairs are formed from SKEW, TRIM_CODE and TRIM_STEP as read around the request.
+class tic_test_audit_accept extends tic_audit_test;
+  localparam int MoveCodes = 3;  // codes of the move that pushes d of the lane past the threshold
+  int lane;  // channel of group 0 that the moves and the tracking events act on
+  int settle;
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new("audit_accept", vif, seed);
+    watchdog_cycles = 2000000;
+  endfunction
+
+  function int sign_of_skew(int d);
+    return (d > 0) ? 1 : -1;
+  endfunction
+
+  function int clamped(longint d);
+    if (d > longint'(SKEW_LIMIT)) return SKEW_LIMIT;
+    if (d < -longint'(SKEW_LIMIT)) return -SKEW_LIMIT;
+    return int'(d);
+  endfunction
+
+  function int read_signed(bit [31:0] data);
+    return int'($signed(data));
+  endfunction
+
+  // Codes of a move that takes d of the lane away from zero, or back toward it, inside the code
+  // range. A move of n codes changes d by -n x step.
+  function int move_codes(bit away);
+    int code = sb.model.code[sb.model.mode][lane];
+    int codes = (sb.model.work[sb.model.mode].skew[lane] >= 0) ? -MoveCodes : MoveCodes;
+    if (!away) codes = -codes;
+    if (code + codes < 1 || code + codes > 126) codes = -codes;
+    return codes;
+  endfunction
+
+  function bit lane_large();
+    int d = sb.model.work[sb.model.mode].skew[lane];
+    return (d < 0 ? -d : d) >= sb.model.regs.threshold + 600;
+  endfunction
+
+  function bit applied_on(longint slot);
+    foreach (sb.model.commits[i])
+    if (sb.model.commits[i].slot == slot && sb.model.commits[i].applied == 3'b001) return 1;
+    return 0;
+  endfunction
+
+  // TRIM_STAGE of every lane at its running code, and the chosen lane codes away from it
+  task stage_codes(int codes);
+    model_sync();
+    for (int l = 0; l < LANES; l++) begin
+      int want = sb.model.code[sb.model.mode][l] + ((l == lane) ? codes : 0);
+      if (sb.model.trim_stage[l] != want) wr(BASE_TRIM_STAGE + 4 * l, 32'(want));
+    end
+  endtask
+
+  function bit staged(int codes);
+    for (int l = 0; l < LANES; l++)
+    if (sb.model.trim_stage[l] != sb.model.code[sb.model.mode][l] + ((l == lane) ? codes : 0))
+      return 0;
+    return 1;
+  endfunction
+
+  // A decided window of the running mode whose tracker ran on group 0, with nothing busy or
+  // waiting, the moves staged, and lead slots left before its request. With beyond set, the lane's
+  // d must also lie well past TRIM_THRESHOLD, so that the request is an event on it.
+  task wait_tracked(longint lead, int codes, bit beyond, output tic_window found);
+    int unstaged = 0;
+    int idle = 0;
+    int busy = 0;
+    int near_zero = 0;
+    int late = 0;
+    found = null;
+    for (int i = 0; i < 200 && found == null; i++) begin
+      tic_window w;
+      int d;
+      wait_decisions(1);
+      model_sync();
+      w = sb.model.last_decision;
+      d = sb.model.work[sb.model.mode].skew[lane];
+      if (d < 0) d = -d;
+      if (!staged(codes)) begin
+        unstaged++;
+        if (!sb.model.event_busy) stage_codes(codes);
+        continue;
+      end
+      if (w.mode != sb.model.mode || !w.tracker_ran[0]) begin
+        idle++;
+        continue;
+      end
+      if (sb.model.event_busy || sb.model.cal_pending || sb.model.switch_pending ||
+          sb.model.apply_pending) begin
+        busy++;
+        continue;
+      end
+      if (beyond && d < w.cfg.threshold + 600) begin
+        near_zero++;
+        continue;
+      end
+      if (slot_now() + lead > w.last + EVENT_EDGE) begin
+        late++;
+        continue;
+      end
+      found = w;
+    end
+    check(found != null, $sformatf(
+          "a tracker update with time left before its request within 200 windows (skipped: %0d restaged, %0d without tracker, %0d busy, %0d with d of lane %0d small, %0d late)",
+          unstaged,
+          idle,
+          busy,
+          near_zero,
+          lane,
+          late
+          ));
+  endtask
+
+  // A software move of the lane far enough to put its d past the threshold, landed
+  task push_lane();
+    int codes;
+    model_sync();
+    if (sb.model.event_busy) wait_event_done(600);
+    if (lane_large()) return;
+    codes = move_codes(1);
+    stage_codes(codes);
+    freeze(1);
+    wr(ADDR_TRIM_MOVE, 1);
+    freeze(0);
+    wait_event_done(600);
+    stage_codes(0);
+  endtask
+
+  // Busy bit read at edge k + 2, the first read that shows an event accepted at edge k, then the
+  // drop flag and the lane's d as the request found it
+  task after_request(longint k, bit accept, string tag, output int d_request);
+    bit [31:0] data;
+    read_at(ADDR_STATUS, k + 2, data);
+    check(data[4] == accept && !data[2], $sformatf(
+          "%s: STATUS %08h at edge k + 2, TRIM_BUSY %0d and no apply pending", tag, data, accept));
+    rd(ADDR_ERR, data);
+    check(data[ERR_AUTO_DROPPED] == !accept && !data[ERR_APPLY_REFUSED] &&
+              !data[ERR_MOVE_REFUSED], $sformatf(
+          "%s: ERR %02h, the request %0s", tag, data[5:0], accept ? "accepted" : "dropped"));
+    rd(BASE_SKEW + 4 * lane, data);
+    d_request = read_signed(data);
+    model_sync();
+    check(!accept || (sb.model.event_busy && !sb.model.event_strobed), $sformatf(
+          "%s: d of lane %0d read before the event's strobe", tag, lane));
+  endtask
+
+  // After the event's landing the lane holds its pair and its code has moved by one toward d
+  task expect_landed(tic_window w, bit accept, int code, int step, int d_request, string tag);
+    longint k = w.last + EVENT_EDGE;
+    bit [31:0] data;
+    int sign = sign_of_skew(d_request);
+    int want_skew = accept ? clamped(longint'(d_request) - longint'(sign) * longint'(step)) :
+        d_request;
+    int want_code = accept ? code + sign : code;
+    int strobes;
+    wait_event_done(600);
+    wait_slots(2);
+    rd(BASE_SKEW + 4 * lane, data);
+    check(read_signed(data) == want_skew, $sformatf(
+          "%s: SKEW[%0d] %0d after the landing, %0d expected from d %0d and step %0d",
+          tag,
+          lane,
+          read_signed(
+              data
+          ),
+          want_skew,
+          d_request,
+          step
+          ));
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    check(int'(data) == want_code, $sformatf(
+          "%s: TRIM_CODE[%0d] %0d, %0d expected", tag, lane, int'(data), want_code));
+    strobes = strobes_after(slot_edge(k));
+    check(strobes == (accept ? 1 : 0), $sformatf(
+          "%s: %0d strobes after the request, %0d expected", tag, strobes, accept ? 1 : 0));
+    check(slot_now() < w.last + 256 + WRITE_EDGE, $sformatf(
+          "%s: landing read before the next window's write-backs", tag));
+  endtask
+
+  // Software move landing on slot k - 1 (accepted) or on slot k (dropped)
+  task landing_case(bit on_request);
+    tic_window w;
+    longint k;
+    longint land;
+    longint move_slot;
+    int codes;
+    int code;
+    int step;
+    int d_before;
+    int d_landed;
+    int d_request;
+    bit [31:0] data;
+    string tag = on_request ? "move landing on slot k" : "move landing on slot k - 1";
+    model_sync();
+    codes = move_codes(!on_request);
+    stage_codes(codes);
+    wait_tracked(longint'(MOVE_PREP) + 80, codes, on_request, w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    land = on_request ? k : k - 1;
+    move_slot = land - 1 - longint'(settle) - longint'(MOVE_PREP);
+    freeze(1);
+    rd(BASE_SKEW + 4 * lane, data);
+    d_before = read_signed(data);
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    code = int'(data);
+    rd(BASE_TRIM_STEP + 4 * lane, data);
+    step = int'(data);
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    wr_at(ADDR_TRIM_MOVE, 1, slot_edge(move_slot));
+    freeze(0);
+    model_sync();
+    check(sb.model.event_busy && sb.model.event_kind == EVENT_SOFTWARE &&
+              sb.model.event_accept_slot == move_slot && sb.model.event_mask[lane], $sformatf(
+          "%s: move of lane %0d accepted at edge %0d", tag, lane, move_slot));
+    d_landed = clamped(longint'(d_before) - longint'(codes) * longint'(step));
+    note($sformatf(
+         "%s: lane %0d moved %0d codes at edge k - %0d, d %0d to %0d, request at edge %0d",
+         tag,
+         lane,
+         codes,
+         k - move_slot,
+         d_before,
+         d_landed,
+         k
+         ));
+    after_request(k, !on_request, tag, d_request);
+    check(sb.model.land_slots.size() > 0 && sb.model.land_slots[$] == land, $sformatf(
+          "%s: the move landed on slot %0d", tag, land));
+    check(d_request == d_landed, $sformatf(
+          "%s: SKEW[%0d] %0d after the landing, %0d expected", tag, lane, d_request, d_landed));
+    expect_landed(w, !on_request, code + codes, step, d_request, tag);
+  endtask
+
+  // Offset apply at frame sync taken on slot k - 1 (accepted) or on slot k (dropped)
+  task apply_case(bit on_request);
+    tic_window w;
+    longint k;
+    longint take;
+    int code;
+    int step;
+    int d_request;
+    bit [31:0] data;
+    string tag = on_request ? "apply taken on slot k" : "apply taken on slot k - 1";
+    for (int l = 0; l < LANES; l++) begin
+      rd(BASE_OFFSET + 4 * l, data);
+      wr(BASE_OFFSET_STAGE + 4 * l, data);
+    end
+    wait_tracked(40, 0, 1, w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    take = on_request ? k : k - 1;
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    env.traffic.sync_at(slot_edge(take));
+    wr(ADDR_APPLY, 32'h101);
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    code = int'(data);
+    rd(BASE_TRIM_STEP + 4 * lane, data);
+    step = int'(data);
+    check(last_apb_slot() < take - 1, $sformatf("%s: apply armed ahead of the sync", tag));
+    after_request(k, !on_request, tag, d_request);
+    check(applied_on(take), $sformatf("%s: apply committed on sync slot %0d", tag, take));
+    expect_landed(w, !on_request, code, step, d_request, tag);
+  endtask
+
+  // TRIM_STEP of the lane written at edge k (used) or at edge k + 1 (not used)
+  task step_case(bit after);
+    tic_window w;
+    longint k;
+    int code;
+    int step;
+    int new_step;
+    int d_request;
+    bit [31:0] data;
+    string tag = after ? "TRIM_STEP written at edge k + 1" : "TRIM_STEP written at edge k";
+    wait_tracked(40, 0, 1, w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    code = int'(data);
+    rd(BASE_TRIM_STEP + 4 * lane, data);
+    step = int'(data);
+    new_step = step + rng.range(300, 700) * ((rng.range(0, 1) == 0) ? -1 : 1);
+    if (new_step < STEP_LOWEST) new_step = step + 500;
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    wr_at(BASE_TRIM_STEP + 4 * lane, 32'(new_step), slot_edge(k + (after ? 1 : 0)));
+    rd(ADDR_ERR, data);
+    check(!data[ERR_AUTO_DROPPED], $sformatf("%s: ERR %02h, the request accepted", tag, data[5:0]));
+    rd(BASE_SKEW + 4 * lane, data);
+    d_request = read_signed(data);
+    note($sformatf(
+         "%s: lane %0d step %0d to %0d, d %0d at the request", tag, lane, step, new_step, d_request
+         ));
+    expect_landed(w, 1, code, after ? step : new_step, d_request, tag);
+    wr(BASE_TRIM_STEP + 4 * lane, 32'(step));
+  endtask
+
+  task rounds();
+    lane = rng.range(1, channels() - 1);
+    note($sformatf("mode %0d: lane %0d, SETTLE %0d", sb.model.mode, lane, settle));
+    landing_case(0);
+    push_lane();
+    landing_case(1);
+    push_lane();
+    apply_case(0);
+    push_lane();
+    apply_case(1);
+    push_lane();
+    step_case(0);
+    push_lane();
+    step_case(1);
+  endtask
+
+  virtual task body();
+    env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    hw_reset();
+    settle = rng.range(1, 5);
+    set_settle(settle);
+    wr(ADDR_ACQ_SETTLED, 2);
+    wr(ADDR_ACQ_PASSES, 1);
+    set_est(1, 6, 7);
+    rounds();
+    switch_mode_now(1);
+    rounds();
+    read_working_set_all();
+    read_plane_status();
+    model_sync();
+    note($sformatf(
+         "%0d automatic events accepted, %0d dropped", sb.model.auto_accepted, sb.model.auto_dropped
+         ));
+  endtask
+endclass
+
 // FACTORY
 function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
                                            longint unsigned seed);
@@ -876,6 +1222,10 @@ function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
     end
     "audit_landing": begin
       tic_test_audit_landing t = new(vif, seed);
+      return t;
+    end
+    "audit_accept": begin
+      tic_test_audit_accept t = new(vif, seed);
       return t;
     end
     default: return null;
