@@ -214,8 +214,8 @@ module tic_calseq
     for (int g = 0; g < GROUPS; g++) begin
       decide_d[g] = run_ok && groups_present[g] && pass_q[g];
       loops_d[g] = decide_d[g] && og_taken_i[g];
-      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
-                   pass_state_q[mode][g] == PASS_COLLECT &&
+      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] &&
+                   state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
@@ -485,11 +485,13 @@ module tic_calseq
         frac_q[mode_q][write_lane] <= track_hold_q.frac[write_lane];
       end
 
-      // Offset and gain fractions go with their write-backs, even where the port drops them
+      // Offset and gain fractions go with their write-backs, even where the port drops them. When
+      // Pm was zero the gain fractions stay as they are, so a calibration reset since the read
+      // point keeps them cleared.
       if (loop_write_o.valid && write_kind == 2'd0) begin
         offset_frac_q[mode_q][write_lane] <= og_result_i.offset_frac[write_lane];
       end
-      if (loop_write_o.valid && write_kind == 2'd1) begin
+      if (loop_write_o.valid && write_kind == 2'd1 && !og_result_i.gain_kept[write_group]) begin
         gain_frac_q[mode_q][write_lane] <= og_result_i.gain_frac[write_lane];
       end
 

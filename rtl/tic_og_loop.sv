@@ -1,4 +1,4 @@
-// Offset and gain loop updates of the groups that ran, from the held window sums, one lane per cycle.
+// Offset and gain loop updates from the held window sums, one lane per cycle.
 module tic_og_loop
   import tic_pkg::*;
 (
@@ -296,9 +296,12 @@ module tic_og_loop
     end
     if (pick_sum_q) begin
       sum_offset_q[stage_group_q[ST_PICK]] <= sum_offset_q[stage_group_q[ST_PICK]] +
-          SUM_O_W'(pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]);
-      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] +
-          SUM_G_W'(pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]);
+          SUM_O_W'($signed(
+          pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]
+      ));
+      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] + SUM_G_W'($signed(
+          pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]
+      ));
     end
   end
 
@@ -405,10 +408,12 @@ module tic_og_loop
   offset_sum_t                         offset_clamped;
   gain_sum_t                           gain_clamped;
   rc_t                                 gain_neg_clamp;
+  up_t                                 resolved_up;
 
   // M1 and M2 fit their formats, because W1 and W2 sum at most 2^nu values.
-  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< up_q[stage_group_q[ST_RESOLVE]];
-  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << up_q[stage_group_q[ST_RESOLVE]];
+  assign resolved_up = up_q[stage_group_q[ST_RESOLVE]];
+  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< resolved_up;
+  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << resolved_up;
 
   assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
       (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
@@ -526,6 +531,11 @@ module tic_og_loop
     end else if (run_i.run) begin
       result_q <= '0;
     end else begin
+      if (busy_q && count_q == phase_t'(NORM_COUNT)) begin
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          result_q.gain_kept[group] <= groups_q[group] && power_avg_q[group] == '0;
+        end
+      end
       if (stage_valid_q[ST_SAT] && groups_q[stage_group_q[ST_SAT]]) begin
         result_q.offset[stage_index_q[ST_SAT]] <= offset_clamped[BASE_O_W-1:OG_FRAC_W];
         result_q.offset_frac[stage_index_q[ST_SAT]] <= {
@@ -558,7 +568,8 @@ module tic_og_loop
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
       run_counts_ok[group] = !run_i.groups[group] ||
-          (sums_i.count[group] != '0 && sums_i.count[group] <= (win_count_t'(1) << WINDOW_LOG2_MAX));
+          (sums_i.count[group] != '0 &&
+           sums_i.count[group] <= (win_count_t'(1) << WINDOW_LOG2_MAX));
       scaled_fit[group] = !groups_q[group] ||
           ($signed(scaled_mean_wide[group][SUM1_W+SCALE_MAX-1:SCALED1_W-1]) inside {0, -1} &&
            scaled_power_wide[group][SUM2_W+SCALE_MAX-1:SCALED2_W] == '0);
