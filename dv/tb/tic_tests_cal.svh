@@ -1813,16 +1813,33 @@ class tic_test_cal_switch_back extends tic_target_test;
 endclass
 
 // 5a. CORNER INPUTS AFTER CONVERGENCE
+// Each corner input runs for 2^14 frames after convergence. While its windows fail qualification
+// no offset, gain, skew or code may move: the working set, the codes and OG_COUNT are read before
+// and after through APB, and the model's record of every window decided in between must show no
+// loop, tracker or solver run on a failed window. The spurs are then measured frozen on the
+// measurement tones, with the coefficients the corner left.
 class tic_test_cal_corners extends tic_target_test;
   localparam int CornerFrames = 1 << 14;
+  localparam int Corners = 6;
+  localparam int Clipping = 5;
   real freq [GROUPS];
   real phase[GROUPS];
+
+  // Working set of the running mode, every code and the loop counts, as read through APB
+  typedef struct {
+    int offset[LANES];
+    int gain[LANES];
+    int skew[LANES];
+    int esq[LANES];
+    int code[LANES];
+    bit [31:0] og_count;
+  } corner_state_t;
 
   function new(virtual tic_tb_if vif, longint unsigned seed, string test_name, bit dual_mode);
     super.new(test_name, vif, seed);
     dual = dual_mode;
     read_overrides();
-    watchdog_cycles = longint'(frames) + 7 * longint'(CornerFrames) + 300000;
+    watchdog_cycles = longint'(frames) + 8 * longint'(CornerFrames) + 400000;
   endfunction
 
   function void measurement_tones();
@@ -1868,6 +1885,176 @@ class tic_test_cal_corners extends tic_target_test;
     endcase
   endfunction
 
+  // Checks that must fail for the corner inputs that never qualify, by the specification's
+  // Qualification section
+  function bit [6:0] must_fail(int corner);
+    case (corner)
+      0: return 7'b0100000;
+      1: return 7'b1000000;
+      2: return 7'b0000110;
+      3: return 7'b0001000;
+      4: return 7'b0000100;
+      default: return 7'b0000000;
+    endcase
+  endfunction
+
+  task read_state(output corner_state_t state);
+    bit [31:0] data;
+    for (int l = 0; l < LANES; l++) begin
+      state.offset[l] = 0;
+      state.gain[l] = 0;
+      state.skew[l] = 0;
+      state.esq[l] = 0;
+      rd(BASE_TRIM_CODE + 4 * l, data);
+      state.code[l] = int'(data);
+      if (l >= groups * channels) continue;
+      rd(BASE_OFFSET + 4 * l, data);
+      state.offset[l] = int'($signed(data));
+      rd(BASE_GAIN + 4 * l, data);
+      state.gain[l] = int'($signed(data));
+      rd(BASE_SKEW + 4 * l, data);
+      state.skew[l] = int'($signed(data));
+      rd(BASE_ESQ + 4 * l, data);
+      state.esq[l] = int'(data);
+    end
+    rd(ADDR_OG_COUNT, state.og_count);
+  endtask
+
+  function int state_moves(corner_state_t earlier, corner_state_t later, string tag);
+    int moved = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (earlier.offset[l] != later.offset[l] || earlier.gain[l] != later.gain[l] ||
+          earlier.skew[l] != later.skew[l] || earlier.esq[l] != later.esq[l] ||
+          earlier.code[l] != later.code[l]) begin
+        moved++;
+        note($sformatf(
+             "%s lane %0d: offset %0d to %0d, gain %0d to %0d, skew %0d to %0d, code %0d to %0d",
+             tag,
+             l,
+             earlier.offset[l],
+             later.offset[l],
+             earlier.gain[l],
+             later.gain[l],
+             earlier.skew[l],
+             later.skew[l],
+             earlier.code[l],
+             later.code[l]
+             ));
+      end
+    end
+    if (earlier.og_count != later.og_count) moved++;
+    return moved;
+  endfunction
+
+  // Let the schedule of the window ending on slot last finish, with any event it requested
+  task schedule_done(longint last);
+    wait_slot(last + EVENT_EDGE + 4);
+    wait_event_done(600);
+  endtask
+
+  // Hold the corner input until slot first + CornerFrames and check that nothing moves while its
+  // windows fail
+  task corner_still(int corner, longint first, string text);
+    corner_state_t earlier;
+    corner_state_t later;
+    longint clean;
+    longint last_seen = -1;
+    int size;
+    int failed = 0;
+    int passed = 0;
+    int wrong = 0;
+    int runs;
+    int accepted;
+    int moved;
+    bit [31:0] data;
+
+    // The first window with only corner input starts a margin after the switch, because the
+    // front end has already generated a few frames
+    model_sync();
+    size = 1 << sb.model.window.cfg.window_log2;
+    clean = sb.model.window.last + 1;
+    while (clean < first + 64) clean += longint'(size);
+    schedule_done(clean - 1);
+    model_sync();
+    runs = sb.model.loop_runs;
+    accepted = sb.model.auto_accepted;
+    read_state(earlier);
+
+    while (slot_now() < first + longint'(CornerFrames)) begin
+      tic_window w;
+      int decided = sb.model.decisions;
+      while (sb.model.decisions == decided) begin
+        wait_slots(16);
+        model_sync();
+      end
+      w = sb.model.last_decision;
+      if (w.first < clean || w.last == last_seen) continue;
+      last_seen = w.last;
+      for (int g = 0; g < groups; g++) begin
+        if (w.passed[g]) passed++;
+        else begin
+          failed++;
+          if (w.loops_ran[g] || w.tracker_ran[g] || w.solved[g]) wrong++;
+        end
+      end
+    end
+    schedule_done(last_seen);
+    read_state(later);
+    rd(AddrQualStatus, data);
+    model_sync();
+    runs = sb.model.loop_runs - runs;
+    accepted = sb.model.auto_accepted - accepted;
+    moved = state_moves(earlier, later, $sformatf("corner %0d", corner));
+    note($sformatf(
+         "corner %0d: %0d group windows failed and %0d passed from slot %0d, %0d loop runs, %0d automatic events, %0d lanes moved, QUAL_STATUS %04h",
+         corner,
+         failed,
+         passed,
+         clean,
+         runs,
+         accepted,
+         moved,
+         data[15:0]
+         ));
+    check(wrong == 0, $sformatf(
+          "corner %0d (%s): the model runs no loop, tracker or solver on a failed window (%0d did)",
+          corner,
+          text,
+          wrong
+          ));
+    check(failed + passed > 0, $sformatf("corner %0d: windows decided during the corner", corner));
+    if (corner != Clipping) begin
+      check(passed == 0, $sformatf(
+            "corner %0d (%s): every window fails qualification (%0d passed)", corner, text, passed
+            ));
+      for (int g = 0; g < groups; g++)
+      check((data[8*g+:7] & must_fail(corner)) == must_fail(corner), $sformatf(
+            "corner %0d (%s): group %0d fails checks %07b (QUAL_STATUS reasons %07b)",
+            corner,
+            text,
+            g,
+            must_fail(
+                corner
+            ),
+            data[8*g+:7]
+            ));
+    end
+    if (passed == 0) begin
+      check(runs == 0 && accepted == 0, $sformatf(
+            "corner %0d: the model ran no loop (%0d) and accepted no event (%0d)",
+            corner,
+            runs,
+            accepted
+            ));
+      check(moved == 0, $sformatf(
+            "corner %0d (%s): working set, codes and OG_COUNT unchanged while every window fails (%0d moved)",
+            corner,
+            text,
+            moved
+            ));
+    end
+  endtask
+
   virtual task body();
     real worst;
     real rmse[GROUPS];
@@ -1894,13 +2081,15 @@ class tic_test_cal_corners extends tic_target_test;
           "converged before the corner cases (worst %0.2f dBc)", worst));
     freeze(0);
 
-    for (int corner = 0; corner < 6; corner++) begin
-      string text;
-      real   move = 0.0;
+    for (int corner = 0; corner < Corners; corner++) begin
+      string  text;
+      real    move = 0.0;
+      longint first;
       wr(ADDR_IRQ_STATUS, 32'hFF);
-      text = corner_input(corner, slot_now());
+      first = slot_now();
+      text  = corner_input(corner, first);
       note($sformatf("corner %0d: %s for %0d frames", corner, text, CornerFrames));
-      wait_slots(CornerFrames);
+      corner_still(corner, first, text);
       report_progress($sformatf("corner %0d end", corner), rmse, residual);
       rd(ADDR_IRQ_STATUS, data);
       note($sformatf(
