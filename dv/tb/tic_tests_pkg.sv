@@ -3341,11 +3341,13 @@ package tic_tests_pkg;
     endfunction
 
     // Set the input of a group: 0 tone, 1 tone at fs/K, 2 tone at an odd multiple of fs/(2K),
-    // 3 tone near fs/2, 4 silence, 5 white noise
+    // 3 tone near fs/2, 4 silence, 5 white noise, 6 and 7 tones inside and outside the band that
+    // the variance-spread check refuses around an odd multiple of fs/(2K)
     task set_input(int g, int kind);
       int k = channels();
       env.fe.set_silence(g);
       case (kind)
+        6, 7: env.fe.add_tone(g, 1500.0, real'((k == 4) ? 1 : 3) / real'(2 * k) + spread_offset(kind), 0.3927);
         0: env.fe.add_tone(g, 1500.0, 0.0731 + 0.04 * real'(g), 0.4);
         1: env.fe.add_tone(g, 1500.0, 1.0 / real'(k), 0.3);
         2: begin
@@ -3358,8 +3360,19 @@ package tic_tests_pkg;
       endcase
     endtask
 
+    // A tone at channel-rate offset delta from 1/2 spreads the channel variances by
+    // sin(2 pi delta W) / (W sin(2 pi delta)), which reaches QUAL_SPREAD (0.25) at 2 delta W = 0.788.
+    // The inside tone sits at half that offset and the outside one at 1.6 times it, where the
+    // spread is below 0.16.
+    function real spread_offset(int kind);
+      real edge = 0.394 / (real'(channels()) * real'(1 << sb.model.regs.window_log2));
+      return (kind == 6) ? 0.5 * edge : 1.6 * edge;
+    endfunction
+
     function string case_name(int kind);
       case (kind)
+        6: return "tone inside the variance-spread band";
+        7: return "tone outside the variance-spread band";
         0: return "tone at 0.07 fs";
         1: return "tone at fs/K";
         2: return "tone at an odd multiple of fs/2K";
@@ -3372,6 +3385,8 @@ package tic_tests_pkg;
     // Bits that must fail for an input kind, and bits that must pass
     function bit [6:0] must_fail(int kind);
       case (kind)
+        6: return 7'b1000000;
+        7: return 7'b0000000;
         1: return 7'b0100000;
         2: return 7'b1000000;
         3: return 7'b0000110;
@@ -3384,7 +3399,8 @@ package tic_tests_pkg;
     // A tone at fs/K is at fs/4 when K = 4, on the default upper bandwidth bound
     function bit [6:0] must_pass(int kind);
       case (kind)
-        0: return 7'b1111111;
+        0, 7: return 7'b1111111;
+        6: return 7'b0111111;
         1: return (channels() == 4) ? 7'b0011101 : 7'b0011111;
         2: return 7'b0111111;
         default: return 7'b0010000;
@@ -3465,7 +3481,7 @@ package tic_tests_pkg;
         if (offset_before[first+c] != offset_after[first+c] ||
             gain_before[first+c] != gain_after[first+c])
           moved = 1;
-        if (kinds[g] != 0)
+        if (must_fail(kinds[g]) != 0)
           check(!moved, $sformatf(
                 "group %0d %s: no offset or gain moves on a failed window", g, case_name(kinds[g])
                 ));
@@ -3536,7 +3552,7 @@ package tic_tests_pkg;
     endtask
 
     task cases();
-      for (int kind = 1; kind <= 5; kind++) begin
+      for (int kind = 1; kind <= 7; kind++) begin
         run_case(kind, 0);
         if (channels() < LANES) run_case(0, kind);
         run_case(0, 0);
