@@ -1885,14 +1885,16 @@ class tic_test_cal_corners extends tic_target_test;
     endcase
   endfunction
 
-  // Checks that must fail for the corner inputs that never qualify, by the specification's
-  // Qualification section
+  // Checks of which at least one must fail for the corner inputs that never qualify, by the
+  // specification's Qualification section. The offset loop keeps the group mean of o at zero, so a
+  // silent group still carries the converter's common offset, and where that is above 2 LSB its
+  // power passes the floor and the window fails on the lag ratio of the noise instead.
   function bit [6:0] must_fail(int corner);
     case (corner)
       0: return 7'b0100000;
       1: return 7'b1000000;
       2: return 7'b0000110;
-      3: return 7'b0001000;
+      3: return 7'b0001100;
       4: return 7'b0000100;
       default: return 7'b0000000;
     endcase
@@ -2028,8 +2030,8 @@ class tic_test_cal_corners extends tic_target_test;
             "corner %0d (%s): every window fails qualification (%0d passed)", corner, text, passed
             ));
       for (int g = 0; g < groups; g++)
-      check((data[8*g+:7] & must_fail(corner)) == must_fail(corner), $sformatf(
-            "corner %0d (%s): group %0d fails checks %07b (QUAL_STATUS reasons %07b)",
+      check((data[8*g+:7] & must_fail(corner)) != 0, $sformatf(
+            "corner %0d (%s): group %0d fails one of the checks %07b (QUAL_STATUS reasons %07b)",
             corner,
             text,
             g,
