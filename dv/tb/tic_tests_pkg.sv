@@ -3365,8 +3365,8 @@ package tic_tests_pkg;
     // The inside tone sits at half that offset and the outside one at 1.6 times it, where the
     // spread is below 0.16.
     function real spread_offset(int kind);
-      real edge = 0.394 / (real'(channels()) * real'(1 << sb.model.regs.window_log2));
-      return (kind == 6) ? 0.5 * edge : 1.6 * edge;
+      real bound = 0.394 / (real'(channels()) * real'(1 << sb.model.regs.window_log2));
+      return (kind == 6) ? 0.5 * bound : 1.6 * bound;
     endfunction
 
     function string case_name(int kind);
