@@ -290,6 +290,7 @@ class tic_window;
   int solve_code[M];
   int solve_skew[M];
   longint solve_estimate[M];
+  int request_skew[M];  // working set of the running mode after slot k - 1, at the request
   bit solve_range[2];
   bit solve_rail[2];
   int solve_clamps[2];

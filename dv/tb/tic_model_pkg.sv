@@ -1897,6 +1897,7 @@ package tic_model_pkg;
       end else w.request_track = w.tracker_ran[0] || w.tracker_ran[1];
       w.accept_ok = !freeze && w.cfg.enable && !event_busy && !apply_pending && !cal_pending &&
           w.gen == gen;
+      foreach (w.request_skew[l]) w.request_skew[l] = work[mode].skew[l];
       event_window = w;
 
       // The loop commit requested at edge k is first considered for slot k itself
@@ -1952,7 +1953,7 @@ package tic_model_pkg;
           if (!w.tracker_ran[g]) continue;
           for (int c = 0; c < k_size; c++) begin
             int l = g * k_size + c;
-            int d = work[m].skew[l];
+            int d = w.request_skew[l];
             int direction = (d > 0) ? 1 : -1;
             if (c == w.cfg.est_ref % k_size) continue;
             if (d <= w.cfg.threshold && d >= -w.cfg.threshold) continue;
