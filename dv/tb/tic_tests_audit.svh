@@ -921,8 +921,8 @@ class tic_test_audit_accept extends tic_audit_test;
     return 1;
   endfunction
 
-  // A decided window of the running mode whose tracker ran on group 0, with nothing busy or
-  // waiting, the moves staged, and lead slots left before its request. With beyond set, the lane's
+  // A decided window of the running mode whose tracker ran on group 0 and whose request is a
+  // tracking event, because no pass of either group completed, with nothing busy or waiting, the moves staged, and lead slots left before its request. With beyond set, the lane's
   // d must also lie well past TRIM_THRESHOLD, so that the request is an event on it.
   task wait_tracked(longint lead, int codes, bit beyond, output tic_window found);
     int unstaged = 0;
@@ -939,12 +939,12 @@ class tic_test_audit_accept extends tic_audit_test;
       w = sb.model.last_decision;
       d = sb.model.work[sb.model.mode].skew[lane];
       if (d < 0) d = -d;
-      if (!staged(codes)) begin
+      if (codes != 0 && !staged(codes)) begin
         unstaged++;
         if (!sb.model.event_busy) stage_codes(codes);
         continue;
       end
-      if (w.mode != sb.model.mode || !w.tracker_ran[0]) begin
+      if (w.mode != sb.model.mode || !w.tracker_ran[0] || w.solved[0] || w.solved[1]) begin
         idle++;
         continue;
       end

@@ -3363,7 +3363,7 @@ package tic_tests_pkg;
     // A tone at channel-rate offset delta from 1/2 spreads the channel variances by
     // sin(2 pi delta W) / (W sin(2 pi delta)), which reaches QUAL_SPREAD (0.25) at 2 delta W = 0.788.
     // The inside tone sits at half that offset and the outside one at 1.6 times it, where the
-    // spread is below 0.16.
+    // spread is 0.18.
     function real spread_offset(int kind);
       real bound = 0.394 / (real'(channels()) * real'(1 << sb.model.regs.window_log2));
       return (kind == 6) ? 0.5 * bound : 1.6 * bound;
