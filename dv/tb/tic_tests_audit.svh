@@ -922,8 +922,9 @@ class tic_test_audit_accept extends tic_audit_test;
   endfunction
 
   // A decided window of the running mode whose tracker ran on group 0 and whose request is a
-  // tracking event, because no pass of either group completed, with nothing busy or waiting, the moves staged, and lead slots left before its request. With beyond set, the lane's
-  // d must also lie well past TRIM_THRESHOLD, so that the request is an event on it.
+  // tracking event, because no pass of either group completed, with nothing busy or waiting, a
+  // move staged where one is wanted, and lead slots left before its request. With beyond set, the
+  // lane's d must also lie well past TRIM_THRESHOLD, so that the request is an event on it.
   task wait_tracked(longint lead, int codes, bit beyond, output tic_window found);
     int unstaged = 0;
     int idle = 0;
