@@ -38,18 +38,19 @@ module tic_est_delay #(
     localparam int unsigned SLOTS = 2 ** PTR_W;
     localparam logic [PTR_W-1:0] READ_AHEAD = PTR_W'(SLOTS - STAGES + 1);
 
+    // The read pointer has its own register, so no adder sits before the macro address pins.
     logic [PTR_W-1:0] write_ptr_q;
-    logic [PTR_W-1:0] read_ptr;
+    logic [PTR_W-1:0] read_ptr_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_ptr_q <= '0;
+        read_ptr_q  <= READ_AHEAD;
       end else begin
         write_ptr_q <= write_ptr_q + PTR_W'(1);
+        read_ptr_q  <= read_ptr_q + PTR_W'(1);
       end
     end
-
-    assign read_ptr = write_ptr_q + READ_AHEAD;
 
     // The words read in the first STAGES cycles after reset are stale. Every user of a sample delay
     // qualifies the slot with control bits from a delay with reset, so those words are never used.
@@ -62,7 +63,7 @@ module tic_est_delay #(
         .waddr_i(write_ptr_q),
         .wdata_i(data_i),
         .re_i   (1'b1),
-        .raddr_i(read_ptr),
+        .raddr_i(read_ptr_q),
         .rdata_o(data_o)
     );
 
@@ -86,6 +87,7 @@ module tic_est_delay #(
       end
     end
 
+    `TIC_EST_DELAY_ASSERT(a_read_behind, read_ptr_q == write_ptr_q + READ_AHEAD)
     `TIC_EST_DELAY_ASSERT(a_ring_exact, fill_q == FILL_W'(STAGES) |-> data_o == expect_q[STAGES-1])
 `endif
   end else begin : gen_flops
