@@ -37,10 +37,10 @@ YOSYS := TMPDIR=/tmp yosys -q
 
 FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
 
-CI_TARGETS := lint elab test unit coverage formal mutants
+CI_TARGETS := pnr-report-check lint elab test unit coverage formal mutants
 
-.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth clean \
-	$(addprefix synth-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
+.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr pnr-report-check clean \
+	$(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
 # Elaboration of the large build takes several minutes on one core, so it runs beside the others.
@@ -199,21 +199,25 @@ format-check:
 
 # SYNTHESIS
 # The stock flow synthesizes each build and OpenSTA times its netlist at the slow corner. Setting
-# TOP to a unit module synthesizes that unit alone.
+# TOP to a unit module synthesizes that unit alone. Synthesis is hierarchical by default, so every
+# module above the platform's SYNTH_MINIMUM_KEEP_SIZE is mapped once however many lanes use it, and
+# the report lists the area of each unit. The large build does not finish flat within 75 minutes.
+# SYNTH_HIERARCHICAL=0 gives the flat netlist in a folder of its own.
+SYNTH_HIERARCHICAL ?= 1
+SYNTH_DIR = $(BUILD)/synth/$*/$(TOP)$(if $(filter 1,$(SYNTH_HIERARCHICAL)),,-flat)
 SYNTH_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) \
-	WORK_HOME=$(abspath $(BUILD))/synth/$*/$(TOP) TIC_ROOT=$(CURDIR) \
+	WORK_HOME=$(abspath $(SYNTH_DIR)) SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) TIC_ROOT=$(CURDIR) \
 	TIC_FILELIST=$(CURDIR)/$(RTL_F_$*) TIC_TOP=$(TOP) TIC_NAME=$(TOP)_$*
 
 synth: $(addprefix synth-,$(BUILDS))
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$*/$(TOP)
+	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_FLOW) synth
-	@dir=$(BUILD)/synth/$*/$(TOP); flow=$$dir/%/asap7/$(TOP)_$*/base; \
-	{ echo "== Area"; grep -E "cells$$|Chip area" $${flow/\%/reports}/synth_stat.txt; echo; } \
-	  > $$dir/report.txt; \
+	@dir=$(SYNTH_DIR); flow=$$dir/%/asap7/$(TOP)_$*/base; \
+	$(PYTHON) scripts/synth_area.py --top $(TOP) $${flow/\%/reports}/synth_stat.txt > $$dir/report.txt; \
 	TIC_ROOT=$(CURDIR) TIC_TOP=$(TOP) TIC_NETLIST=$${flow/\%/results}/1_2_yosys.v \
 	  TIC_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  TIC_STA_REPORT=$$dir/sta.txt sta -no_init -no_splash -exit syn/sta.tcl > $$dir/sta.log 2>&1 \
@@ -221,11 +225,58 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	if grep -E "^(Error|\[ERROR)|^Warning[ 0-9]*:.*(unknown|not found)" $$dir/sta.log; then \
 	  echo "timing of $* failed, see $$dir/sta.log"; exit 1; fi; \
 	cat $$dir/sta.txt >> $$dir/report.txt; \
-	for section in Area "Setup summary" "Unconstrained endpoints" "Worst paths" "Worst endpoints"; do \
+	for section in Area "Setup summary" "Unconstrained endpoints" "Worst paths" "Failing endpoints by unit" \
+	  "Worst endpoints"; do \
 	  grep -q "^== $$section" $$dir/report.txt || { echo "report of $* lacks $$section"; exit 1; }; \
 	done; \
 	grep -q "^worst slack max" $$dir/report.txt || { echo "report of $* lacks the worst slack"; exit 1; }; \
 	echo "=== synth $* $(TOP): $$dir/report.txt"; cat $$dir/report.txt
+
+# LAYOUT
+# The stock flow takes one unit of a build (TOP) from the synthesis settings through floorplan,
+# placement, clock tree and routing at the WC and BC corners, and pnr_report.py reads its reports.
+# A whole build is far past the memory of one machine, so make pnr lays out the units of PNR_UNITS
+# one after another. A unit with a RAM macro gets a fixed die (TIC_DIE_SIZE_<unit>, in um).
+PNR_BUILD ?= small
+PNR_UNITS ?= tic_out
+TIC_DIE_SIZE_tic_out ?= 140
+PNR_DIR = $(BUILD)/pnr/$*/$(TOP)
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
+	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(JOBS) \
+	WORK_HOME=$(abspath $(PNR_DIR)) TIC_ROOT=$(CURDIR) TIC_FILELIST=$(CURDIR)/$(RTL_F_$*) \
+	TIC_TOP=$(TOP) TIC_NAME=$(TOP)_$* TIC_DIE_SIZE=$(or $(TIC_DIE_SIZE),$(TIC_DIE_SIZE_$(TOP)))
+
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$(PNR_BUILD) TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "=== pnr $* $(TOP): $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $* $(TOP) failed"; exit 1; }
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR) $(TOP)_$* | tee $(PNR_DIR)/report.txt
+
+# The report script must accept the complete fixture, and exit with status 2 once any one of its
+# sections is removed.
+PNR_FIXTURE := dv/tests/cases/pnr_report
+PNR_SECTIONS := "^WC setup" "^WC hold" "^BC setup" "^BC hold" "^power WC" "^power BC" "^Total" \
+	drc_errors instance__area instance__utilization
+
+pnr-report-check:
+	@dir=$(BUILD)/pnr_report_check; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_FIXTURE) fixture > /dev/null \
+	  || { echo "the complete fixture was rejected"; exit 1; }; \
+	for section in $(PNR_SECTIONS); do \
+	  rm -rf $$dir; cp -r $(PNR_FIXTURE) $$dir; \
+	  grep -rl -e "$$section" $$dir | xargs -r sed -i "/$$section/d"; \
+	  status=0; $(PYTHON) scripts/pnr_report.py $$dir fixture > /dev/null || status=$$?; \
+	  [ $$status = 2 ] || { echo "the fixture without $$section gave status $$status, not 2"; exit 1; }; \
+	done; \
+	rm -rf $$dir; echo "pnr report check passed"
 
 clean:
 	rm -rf $(BUILD)

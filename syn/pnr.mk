@@ -16,7 +16,9 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Hold is repaired at the fast corner with a margin, because the clock tree is built at typical
-# wire loads and the fast corner sees the shortest data paths.
+# Hold is repaired at both corners with a 20 ps margin, so that detailed routing does not reopen it.
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(TIC_ROOT)/syn/pnr_slack.tcl
