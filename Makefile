@@ -39,7 +39,7 @@ FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.sv
 
 CI_TARGETS := pnr-report-check lint elab test unit coverage formal mutants
 
-.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr pnr-report-check clean \
+.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr pnr-report-check gls clean \
 	$(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
@@ -277,6 +277,23 @@ pnr-report-check:
 	  [ $$status = 2 ] || { echo "the fixture without $$section gave status $$status, not 2"; exit 1; }; \
 	done; \
 	rm -rf $$dir; echo "pnr report check passed"
+
+# GATE LEVEL
+# The synthesized tic_out netlist of the small build runs in Icarus from unknown register values,
+# with the platform's cell models and the testbench's RAM models. GLS_NETLIST can name the routed
+# netlist of make pnr instead.
+GLS_NETLIST ?= $(BUILD)/synth/small/tic_out/results/asap7/tic_out_small/base/1_2_yosys.v
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	$(if $(filter command line,$(origin GLS_NETLIST)),,$(MAKE) --no-print-directory synth-small TOP=tic_out > /dev/null)
+	@mkdir -p $(BUILD)/gls
+	iverilog -g2012 -DTIC_SMALL -o $(BUILD)/gls/tic_out.vvp rtl/tic_pkg.sv dv/gls/tic_out_gls.sv \
+	  $(GLS_NETLIST) $(CELL_MODELS) $(FAKERAM_MODELS) > $(BUILD)/gls/build.log 2>&1 \
+	  || { cat $(BUILD)/gls/build.log; echo "gate-level build failed"; exit 1; }
+	vvp -n $(BUILD)/gls/tic_out.vvp | tee $(BUILD)/gls/tic_out.log
+	@grep -q "^TEST PASSED" $(BUILD)/gls/tic_out.log
 
 clean:
 	rm -rf $(BUILD)
