@@ -9,6 +9,9 @@ tic_read = $(foreach item,$(shell sed -e 's://.*$$::' -e 's:^[[:space:]]*-f[[:sp
 TIC_ITEMS := $(call tic_read,$(TIC_FILELIST))
 
 export SYNTH_HDL_FRONTEND = slang
+# Identical instance bodies are elaborated once and share one module. Without this the slang front
+# end gives every lane a module of its own, and the large build does not finish synthesis.
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(filter %.sv %.v,$(TIC_ITEMS)))
 export VERILOG_DEFINES = -D TIC_ASAP7_MACROS $(patsubst +define+%,-D %,$(filter +define+%,$(TIC_ITEMS)))
 export SDC_FILE = $(TIC_ROOT)/syn/constraints.sdc
