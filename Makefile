@@ -39,8 +39,9 @@ FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.sv
 
 CI_TARGETS := pnr-report-check lint elab test unit coverage formal mutants
 
-.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr pnr-report-check gls clean \
-	$(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS))
+.PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr \
+	pnr-report-check gls clean $(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) $(addprefix tb-macros-,$(BUILDS))
 
 # CONTINUOUS INTEGRATION
 # Elaboration of the large build takes several minutes on one core, so it runs beside the others.
@@ -92,8 +93,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  || { echo "elab $* failed, see $(BUILD)/elab/$*.log"; exit 1; }
 
 # SIMULATION
-test: theory-quick $(addprefix tb-,$(BUILDS))
-	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS)
+# One run also goes through the macro models behind the RAM wrappers, which the list's builds
+# replace by behavioral arrays.
+MACRO_RUN := cal_experiment1 1
+
+test: theory-quick $(addprefix tb-,$(BUILDS)) tb-macros-small
+	@status=0; \
+	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS) || status=1; \
+	BUILD=$(BUILD) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh --one macros-small $(MACRO_RUN) || status=1; \
+	exit $$status
 
 theory-quick:
 	$(PYTHON) $(THEORY) --quick
@@ -111,6 +119,38 @@ $(addprefix tb-,$(BUILDS)): tb-%:
 	  $(LINT_WAIVERS) $(TB_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
+
+# The macro builds sit where scripts/run_tests.sh looks for a build named macros-small or
+# macros-large.
+$(addprefix tb-macros-,$(BUILDS)): tb-macros-%:
+	@mkdir -p $(BUILD)/tb/macros-$*
+	$(VERILATOR_SIM) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/macros-$* \
+	  $(LINT_WAIVERS) $(TB_WAIVERS) $(MACROS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
+	  > $(BUILD)/tb/macros-$*/build.log 2>&1 \
+	  || { cat $(BUILD)/tb/macros-$*/build.log; echo "testbench build macros-$* failed"; exit 1; }
+
+# LONG RMSE RUNS
+# Outside CI. Each skew RMSE test runs RMSE_FRAMES frames and prints, per group, its figures at 2^17
+# frames and the first multiple of 2^14 frames from which the eq. (15) RMSE stays at or below 0.002 Ts
+# (held_from, residual_held_from, -1 when never). Its own check at 2^17 frames still fails where the
+# target is missed there, so this target fails only on a run without a summary or with a scoreboard
+# mismatch. RMSE_ARGS adds plusargs to every run, for example other tracker weights.
+RMSE_FRAMES ?= 1048576
+RMSE_SEEDS ?= 1
+RMSE_RUNS ?= small:cal_rmse_dual small:cal_rmse_single large:cal_rmse_dual large:cal_rmse_single
+RMSE_ARGS ?=
+
+.PHONY: rmse-long
+
+rmse-long: tb-small tb-large
+	@for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
+	  echo "$${run/:/ } $$seed $(strip +FRAMES=$(RMSE_FRAMES) $(RMSE_ARGS))"; done; done \
+	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
+	@status=0; for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
+	  log=$(BUILD)/test/$${run/:/_}_$$seed.log; \
+	  grep -h "SUMMARY rmse" $$log || { echo "no RMSE summary in $$log"; status=1; }; \
+	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
+	done; done; exit $$status
 
 # COVERAGE
 # Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.

@@ -4,6 +4,7 @@ rtl/tic_csr_pkg.sv
 rtl/tic_fir_pkg.sv
 rtl/tic_rst_sync.sv
 rtl/tic_ram_sp.sv
+rtl/tic_ram_rf.sv
 rtl/tic_esq.sv
 rtl/tic_copy_reg.sv
 
@@ -14,6 +15,7 @@ rtl/tic_msd_acc.sv
 rtl/tic_msd_pairs.sv
 rtl/tic_offgain_lane.sv
 rtl/tic_og_est.sv
+rtl/tic_og_win.sv
 rtl/tic_og_loop.sv
 rtl/tic_offgain.sv
 rtl/tic_fd_fir.sv
