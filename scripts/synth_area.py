@@ -63,8 +63,9 @@ def total(modules, name):
     return sums
 
 
+# The slang front end names a module after its first instance (tic_msd$tic_top.u_msd).
 def label(name):
-    return name.lstrip("\\").split("\\")[-1]
+    return name.lstrip("\\").split("\\")[-1].split("$")[0]
 
 
 def main():
