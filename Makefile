@@ -241,7 +241,7 @@ format-check:
 # The stock flow synthesizes each build and OpenSTA times its netlist at the slow corner. Setting
 # TOP to a unit module synthesizes that unit alone. Synthesis is hierarchical by default, so every
 # module above the platform's SYNTH_MINIMUM_KEEP_SIZE is mapped once however many lanes use it, and
-# the report lists the area of each unit. The large build does not finish flat within 75 minutes.
+# the report lists the area of each unit. The flat large build did not finish within 75 minutes.
 # SYNTH_HIERARCHICAL=0 gives the flat netlist in a folder of its own.
 SYNTH_HIERARCHICAL ?= 1
 SYNTH_DIR = $(BUILD)/synth/$*/$(TOP)$(if $(filter 1,$(SYNTH_HIERARCHICAL)),,-flat)

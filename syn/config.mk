@@ -10,7 +10,7 @@ TIC_ITEMS := $(call tic_read,$(TIC_FILELIST))
 
 export SYNTH_HDL_FRONTEND = slang
 # Identical instance bodies are elaborated once and share one module. Without this the slang front
-# end gives every lane a module of its own, and the large build does not finish synthesis.
+# end gives every lane a module of its own, which hierarchical synthesis then maps once per lane.
 export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(filter %.sv %.v,$(TIC_ITEMS)))
 export VERILOG_DEFINES = -D TIC_ASAP7_MACROS $(patsubst +define+%,-D %,$(filter +define+%,$(TIC_ITEMS)))
