@@ -406,6 +406,7 @@ package tic_model_pkg;
     int land_next_mode;
     int switch_next;  // outgoing mode of a switch, -1 if none
     int cal_next;  // mode of a calibration reset taken, -1 if none
+    longint cal_clear_edge[2];  // edge of the last calibration reset clear of each mode
 
     // Records for the tests
     int stored_writes;
@@ -1286,6 +1287,7 @@ package tic_model_pkg;
       land_next = -1;
       switch_next = -1;
       cal_next = -1;
+      cal_clear_edge = '{-1000, -1000};
       stored_writes = 0;
       dropped_writes = 0;
       decisions = 0;
@@ -1853,8 +1855,11 @@ package tic_model_pkg;
     // Write-back through the working-set port, stored at edge t. FREEZE as it stands after edge
     // t - 1 stops it, so a write-back already scheduled is lost when freeze comes on.
     function void write_back(write_back_t wb);
-      // Fractions are kept when their value is presented, even if the port drops the write.
-      if (wb.has_frac) begin
+      // Fractions are kept when their value is presented, even if the port drops the write. An
+      // offset or gain fraction is stored one edge before its write, so a calibration reset clear
+      // at that edge or at this one leaves it cleared.
+      bit cleared = wb.field < 2 && cal_clear_edge[wb.mode] >= wb.edge_count - 1;
+      if (wb.has_frac && !cleared) begin
         case (wb.field)
           0: offset_frac[wb.mode][wb.lane] = wb.frac;
           1: gain_frac[wb.mode][wb.lane] = wb.frac;
@@ -2069,6 +2074,7 @@ package tic_model_pkg;
         switch_next = -1;
       end
       if (cal_next >= 0) begin
+        cal_clear_edge[cal_next] = t;
         for (int g = 0; g < 2; g++) seq_clear(cal_next, g);
         loops_clear(cal_next);
         for (int l = 0; l < M; l++) begin
