@@ -1640,7 +1640,7 @@ package tic_tests_pkg;
           'h0980,
           'h0A00,
           'h0FFC,
-          'h1050,
+          'h1054,
           'h10FC,
           'h1104,
           'h1FFC
