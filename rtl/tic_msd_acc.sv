@@ -28,7 +28,6 @@ module tic_msd_acc
 
   localparam int unsigned LOW_W = ACC_W / 2;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
-  localparam int unsigned PREFIX_LEVELS = $clog2(HIGH_W);
 
   typedef logic [LOW_W-1:0] low_t;
   typedef logic [HIGH_W-1:0] high_t;
@@ -40,36 +39,17 @@ module tic_msd_acc
     logic  carry_inc;
   } compound_t;
 
-  // A + B and A + B + 1 with their carries out, from one Kogge-Stone prefix tree
+  // A + B and A + B + 1 with their carries out
   function automatic compound_t compound_add(input high_t a, input high_t b);
-    high_t generate_bits;
-    high_t propagate_bits;
-    high_t group_generate;
-    high_t group_propagate;
+    logic [HIGH_W:0] total;
+    logic [HIGH_W:0] total_inc;
     compound_t result;
-    generate_bits   = a & b;
-    propagate_bits  = a ^ b;
-    group_generate  = generate_bits;
-    group_propagate = propagate_bits;
-    for (int unsigned level = 0; level < PREFIX_LEVELS; level++) begin
-      high_t level_generate;
-      high_t level_propagate;
-      level_generate  = group_generate;
-      level_propagate = group_propagate;
-      for (int unsigned bit_index = 1 << level; bit_index < HIGH_W; bit_index++) begin
-        level_generate[bit_index] = group_generate[bit_index] |
-            (group_propagate[bit_index] & group_generate[bit_index-(1<<level)]);
-        level_propagate[bit_index] = group_propagate[bit_index] &
-            group_propagate[bit_index-(1<<level)];
-      end
-      group_generate  = level_generate;
-      group_propagate = level_propagate;
-    end
-    result.sum = propagate_bits ^ {group_generate[HIGH_W-2:0], 1'b0};
-    result.sum_inc = propagate_bits ^ ({group_generate[HIGH_W-2:0], 1'b0} |
-                                       {group_propagate[HIGH_W-2:0], 1'b1});
-    result.carry = group_generate[HIGH_W-1];
-    result.carry_inc = group_generate[HIGH_W-1] | group_propagate[HIGH_W-1];
+    total            = {1'b0, a} + {1'b0, b};
+    total_inc        = {1'b0, a} + {1'b0, b} + (HIGH_W + 1)'(1);
+    result.sum       = total[HIGH_W-1:0];
+    result.sum_inc   = total_inc[HIGH_W-1:0];
+    result.carry     = total[HIGH_W];
+    result.carry_inc = total_inc[HIGH_W];
     return result;
   endfunction
 
