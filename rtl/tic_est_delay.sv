@@ -59,6 +59,7 @@ module tic_est_delay #(
         .WIDTH(WIDTH)
     ) u_ring (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (1'b1),
         .waddr_i(write_ptr_q),
         .wdata_i(data_i),

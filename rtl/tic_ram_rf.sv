@@ -5,6 +5,7 @@ module tic_ram_rf #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,   // checks only, the array has no reset
     input  logic              we_i,
     input  logic [ADDR_W-1:0] waddr_i,
     input  logic [ WIDTH-1:0] wdata_i,
@@ -15,7 +16,7 @@ module tic_ram_rf #(
 
 `ifndef SYNTHESIS
   `define TIC_RAM_RF_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) (prop));
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 `endif
 
 `ifdef TIC_ASAP7_MACROS
