@@ -680,7 +680,13 @@ The bandwidth statistic SC1 / (2 SP) is 1 - cos(2 pi f / fs) for a tone (0.937 a
 Gaussian input flat to 0.2 fs and 1.0 for white noise. The lag ratio SC2 / SC1 is 1.0 for white noise
 and at least 2.1 for any input inside fs/4. A tone at a multiple of fs/K is a constant in each channel,
 so SV is near zero, and a tone at an odd multiple of fs/(2K) gives channel variances that depend on the
-channel's phase and fail the spread check. ``QUAL_STATUS``, the counters and the loss interrupts are set
+channel's phase and fail the spread check. A tone at (2j + 1) fs/(2K) + delta fs/K gives
+V(c) = (A^2/2)(1 + rho cos(2 theta_c + psi)) with rho = abs(sin(2 pi delta W) / (W sin(2 pi delta))),
+so at the reset QUAL_SPREAD of 0.25 every window fails within 0.39 fs/(KW) of an odd multiple of
+fs/(2K), which is 4.8e-5 fs at K = 32 and 3.8e-4 fs at K = 4 with W = 256. The first side lobe of rho
+is 0.217, so once the gains have converged no other tone fails, while a 2% gain mismatch can fail
+some windows up to twice as far away. The band is not narrowed, because the gain loops leave errors of
+several 1e-4 for tones just outside it after 2^17 frames. ``QUAL_STATUS``, the counters and the loss interrupts are set
 at edge E + 48. ``IRQ_STATUS.QUAL_LOSS0`` or ``QUAL_LOSS1`` is set when the group fails and its previous
 decision since the last restart passed. A restart on slot R clears the counts and the memory of the
 previous decision at edge R + 48, after the decision of a window that ends on slot R - 1 (edge R + 47),
@@ -749,8 +755,9 @@ remainder, so no rounding bias builds up. The offset loop drives every channel's
 and the gain loop every channel's power to the group mean power, with the inverse of the mean power
 taken as a power of two. The second term of each update is the common-mode leakage, 2^-4 of the group
 mean of o or g per window, so the group means stay at zero. When Pm is zero the gains and their
-fractions are left as they are. The fractions are kept when o' and g' are presented to the write port,
-even if the port then drops the write, and a calibration reset of the mode clears them.
+fractions are left as they are. The fraction of write-back i (Write-backs and events) is stored at edge
+E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
+the mode taken on slot n clears the fractions at edge n + 1, after a fraction stored at that edge.
 
 An update reaches the output about 3M + 170 slots after the end of its window, so in the large build
 with W = 256 the next window is measured entirely with the old values and the loop sees one window of
