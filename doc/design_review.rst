@@ -227,3 +227,62 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
      - The noise term is scaled by 2^b in block mode and by 2^16 in recursive mode.
      - ``acq_sigma2`` (EST_SIGMA2 at the converter noise, block and recursive mode, ACQ_EST bit for bit
        against the model, and closer to the true skews than without the term).
+
+Faults found after the first release
+====================================
+
+The faults below were not found by a reviewer. They came out of the block's own measurements and from
+reading the RTL against the specification, and each changed the specification or the RTL as the table
+says. They are kept here so that every fix has its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - F1
+     - high
+     - K = 32 with a test tone on a bin of the 8192-point FFT, so every channel sees whole tone cycles in
+       every window. The offset and gain loops read the recursive A and P at the same tone phase at every
+       decision, and the ripple stays in the coefficients as a fixed error (large build down to
+       -59 dBc).
+     - The loops read gated window sums of z and z^2 over the eligible slots of the window, with a gain
+       that halves each time the loop count doubles, up to OG_RAMP halvings, and 16 fraction bits of
+       offset and gain per mode. A whole-cycle tone now sums to zero in a window, and other tones
+       average out over windows.
+     - ``og_loops``, ``og_drift``, ``cal_spurs_single``, ``cal_spurs_dual``, unit ``tic_offgain_tb``.
+   * - F2
+     - medium
+     - With one window of delay between the measurement and the write-back, a loop gain of one or more
+       oscillates. OFFSET_SHIFT or GAIN_SHIFT of 0 gave such a gain.
+     - OFFSET_SHIFT and GAIN_SHIFT start at 1, so the offset gain is at most 1/2 and the power gain
+       below 1, and N is rounded up to a power of two in the scaling.
+     - ``param_changes`` (random OG_GAIN within the ranges), unit ``tic_csr_tb`` (range refusal).
+   * - F3
+     - high
+     - Gaussian input: every tracker update moves d past TRIM_THRESHOLD, the tracking landing cleared C,
+       and the next update waited 2^(BETA_K + 2) eligible slots, so few updates ran in 2^17 frames.
+     - Only acquisition landings clear C. A tracking landing is compensated on its landing frame, so the
+       measured MSDs stay valid up to the step error, which the tracker removes.
+     - ``cal_rmse_single``, ``cal_rmse_dual``, ``track_learn_single``, ``make rmse-long``.
+   * - F4
+     - medium
+     - A software move landing or an apply taken on slot k - 1 of an automatic request at edge k made the
+       RTL refuse a request that the specification accepts, because acceptance was judged on the state
+       before slot k - 1. A TRIM_STEP write completing at edge k was not in the held pairs.
+     - Acceptance uses the event, apply and calibration-reset state after slot k - 1. The pairs are
+       formed one cycle after the request, with the step write of edge k merged.
+     - ``audit_accept``, unit ``tic_trim_tb`` (directed cases, shown failing on the old RTL).
+   * - F5
+     - medium
+     - The estimator accumulator loop (shift select, 3:2 compression and a 48-bit carry-propagate add
+       into the register) missed 2.35 ns by up to 137 ps in the flat small top.
+     - The state is kept as a low half, a high half with its increment and a registered carry, so the
+       loop closes on a multiplexer and two 24-bit adders. The committed copy is resolved a cycle after
+       the decision, and a 48-bit shadow in simulation checks the split state every cycle.
+     - Unit ``tic_msd_tb``, ``tic_offgain_tb``, ``snapshot_coherence``, unit synthesis (``make synth-small
+       TOP=tic_msd``).

@@ -47,15 +47,22 @@ the same frame.
 - Calibration plane: windows of 2^8 to 2^16 slots, eligibility gating (clips in slots n-1 to n+1,
   discontinuities, warm-up), live and committed estimator state that a failed window cannot reach.
   The estimators run 33 slots behind the qualification sums, so the decision falls between two slots
-  and every slot of a window is eligible.
+  and every slot of a window is eligible. The wide part of that delay is a ring in 1R1W register file
+  macros.
   The MSD bank keeps lags 1 to 3 of every channel, wrap pairs included, in 48-bit accumulators in block
   mode (eq. (10)) or recursive mode (eq. (11), beta = 2^-4 to 2^-20).
 - Qualification of every window: bandwidth, lag ratio, power floor, clip count, variance ratio and
-  variance spread, all by cross-multiplication.
-- Offset and gain loops normalized to the group mean with leakage and unbiased rounding; open-loop
+  variance spread, all by cross-multiplication. Tones within 0.39 fs/(KW) of an odd multiple of
+  fs/(2K) fail the variance-spread check in every window and are not calibrated (4.8e-5, 9.6e-5,
+  1.9e-4 and 3.8e-4 fs at K = 32, 16, 8 and 4 with the reset window of 256 slots), because their
+  channel gains cannot be told apart from the tone's phase.
+- Offset and gain loops on gated window sums of every channel, normalized to the group mean, with a gain
+  that halves each time the loop count doubles (up to OG_RAMP halvings), 16 fraction bits per mode,
+  rounding to nearest and leakage; open-loop
   acquisition per eq. (9) and (13) on a shared pipelined square root and divider, handed to the trims
   by automatic events; a normalized multi-lag tracker with ring solve, ring filter, halving gain with a
-  floor, leakage and anti-windup; tracking trim steps at a threshold and step learning.
+  floor, leakage and anti-windup, which keeps its statistics across tracking landings; tracking trim
+  steps at a threshold and step learning.
 - Generations and epochs that drop calibration work overtaken by a mode switch, a calibration reset, a
   skew load or a reference change.
 - APB4 registers, coherent snapshots of every accumulator, all interrupt sources, overrange counters, a
@@ -63,7 +70,7 @@ the same frame.
 - A double-precision NumPy model of the estimator (eq. (4) to (15) of the reference paper) with the
   skew RMSE floor per interleave factor.
 
-The blind-calibration targets are not met yet: see Measured results and `doc/known_issues.rst`.
+The blind-calibration targets are not all met yet: see Measured results and `doc/known_issues.rst`.
 
 ## Documents
 
@@ -76,7 +83,7 @@ The blind-calibration targets are not met yet: see Measured results and `doc/kno
 
 ## Build and test
 
-The test command is `make ci`. It runs `lint`, `test`, `unit`, `coverage`, `formal` and `mutants`, with
+The test command is `make ci`. It runs `pnr-report-check`, `lint`, `test`, `unit`, `coverage`, `formal` and `mutants`, with
 `elab` beside them, prints each result with its time, and fails if any of them fails. `.ci/run` installs what a clean machine
 lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs `make ci`.
 
@@ -84,7 +91,7 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both builds, with and without the ASAP7 RAM macros. Any warning fails. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
 | `elab` | Yosys (read_slang) reads each build and fails on an undriven net, a latch, a combinational loop or conflicting drivers. |
-| `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Logs are in `build/test/`. |
+| `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model, and one calibration run on a testbench built with the RAM and register file macro models. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Logs are in `build/test/`. |
 | `unit` | The unit testbenches of `dv/tb/unit` (MSD bank, qualification, offset and gain loops, divider, square root, solver, tracker, trim, registers, capture) on the small build and one seed. `UNIT_SIZES="small large"` and `UNIT_SEEDS` widen the run. |
 | `coverage` | Builds both testbenches with line and branch coverage, runs a fixed subset of `dv/tests.list` (in `scripts/coverage.py`), merges the data and fails below 90% of the RTL's lines or branches or on a testbench cover point never hit. Arms that cannot be reached are marked `coverage_off` in the source with their reason. |
 | `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction), of the ring with `tic_ctx` and `tic_trim` (bounded, depth 24) and of the trim landing schedule on the same units (abc pdr, unbounded), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The proof of the landed pair values runs only with `FORMAL_PROOFS=tic_land_pair`. |
@@ -92,7 +99,11 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `mutants` | Applies each row of `dv/mutants.tsv`, a table of deliberate one-line bugs, to a copy of the repository and runs its test. It fails on a survivor that is not waived in `dv/mutants_waived.tsv`. |
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
 | `format`, `format-check` | Verible formatting of `rtl/` and `dv/tb/`. |
-| `synth` | The stock OpenROAD flow's synthesis of each build (slang front end, RAM macros) and OpenSTA at the slow corner, data pins only. `TOP=<unit>` synthesizes one unit. Not part of CI. |
+| `synth` | The stock OpenROAD flow's synthesis of each build (slang front end, RAM macros), hierarchical by default so that every lane module is mapped once, then OpenSTA on the assembled netlist at the slow corner, data pins only, with failing endpoints grouped by unit and an area table by unit. `TOP=<unit>` synthesizes one unit, `SYNTH_HIERARCHICAL=0` the flat netlist. Not part of CI. |
+| `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on the units of `PNR_UNITS` of the small build, and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
+| `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
+| `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
+| `rmse-long` | The skew RMSE tests for `RMSE_FRAMES` frames (2^20 by default), printing the frame count from which each group holds 0.002 Ts. Not part of CI. |
 
 The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/tic_small.f`).
 
@@ -106,19 +117,49 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | small build met in 40 of 40 runs (worst -71.5 dBc single, -70.9 dBc dual); large build met in 33 of 40 (single worst -59.0, dual worst -59.9 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue for the large build) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0020 to 0.0124 Ts (K = 4), 0.0051 (K = 8), 0.0056 to 0.0064 (K = 16), 0.0126 Ts (K = 32) | `make test` (cal_rmse_single, cal_rmse_dual, known issue) |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | large build met in 34 of 40 runs (single seeds 2 and 6 at -66.9 and -58.1 dBc, dual seeds 2, 10, 12 and 20 at -59.9 to -61.6 dBc); small build met in 38 of 40 (single seed 10 at -59.7 dBc, dual seed 20 at -69.8 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0050 Ts (K = 4), 0.0056 (K = 8), 0.0056 to 0.0067 (K = 16), 0.0206 Ts (K = 32); held from 196,608 to 933,888 frames at K = 4 to 16 | `make test` (cal_rmse_single, cal_rmse_dual), `make rmse-long` (known issue) |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -73.5 to -82.0 dBc in every case, and -79.5 to -81.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
-| Skew moved by corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | within the spur target | at most 0.00045 Ts (small), 0.0019 Ts (large); spurs after several corners miss | `make test` (cal_corners_single, cal_corners_dual, known issue) |
+| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; small build -76.0 to -86.0 dBc after every corner, large single-input run -70.5 dBc or better, large dual-input run -69.6 dBc after the noise-only corner | `make test` (cal_corners_single, cal_corners_dual, known issue for large dual) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
-| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00028 to 0.00032 Ts at TRACK_FLOOR 6, -71.0 to -80 dBc; every count and coefficient held | `make test` (track_drift_single, track_drift_dual) |
-| Skew RMSE floor at 2^17 frames, recommended tracker (theory) | 0.002 Ts | 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32) | `make theory` |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build: 579,531 cells, worst -137.1 ps (the accumulator loops of the mean, power and MSD estimators), total -9,141 ps; large build not finished, twelve of its units met | `make synth` (known issue) |
+| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00058 Ts at TRACK_FLOOR 7, -80.9 dBc; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual) |
+| Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured (hierarchical synthesis of neither build finished); every unit timed alone meets, worst tic_trim large +139.8 ps; last whole-top figure -137.1 ps (small, flat, before the split-carry accumulators) | `make synth-small TOP=<unit>`, `make synth` (known issue) |
+| Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
+| tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
-specification. The whole large build has not finished synthesis, and no layout has been run.
+specification. Neither whole build has finished synthesis, and of the layout only tic_out of the small
+build has run.
+
+## Area
+
+Unit figures of the small build from `make synth-small TOP=<unit>` (ASAP7, before placement). The
+estimators dominate: tic_msd alone held 175,160 cells and 15,078 flip-flops before its delay line moved
+into register files, because it keeps three 48-bit accumulators with a live and a committed copy for
+every lane. The whole builds and the large build's units were not synthesized in full (known issue).
+
+| Unit | Cells | Area (um^2) | Flip-flops | Macros |
+|---|---|---|---|---|
+| tic_out | 1,298 | 1,898 | 171 | 2 RAM |
+| tic_ingest | 4,732 | 635 | 744 | 0 |
+| tic_csr | 19,374 | 2,656 | 3,186 | 0 |
+| tic_ctx | 23,772 | 3,120 | 3,485 | 0 |
+| tic_trim | 30,302 | 3,769 | 2,247 | 0 |
+| tic_qual | 35,156 | 4,655 | 3,291 | 0 |
+| tic_msd, before the register file delay | 175,160 | 23,121 | 15,078 | 0 |
+
+The estimators take every slot 33 slots after the tap. The wide part of that delay (every lane's
+16-bit output for 29 slots) is a ring in 64 x 64 register files. Synthesized alone, it falls from
+3,712 flip-flops (1,362 um^2) to 5 flip-flops and 2 macros (462 um^2) in the small build, and from
+14,848 flip-flops (5,449 um^2) to 5 and 8 macros (1,838 um^2) in the large build. The other large
+arrays stay in flip-flops because they are read or written whole in one cycle: the working sets, banks
+and staging set of tic_ctx (3,360 bits small, 13,440 large), the committed estimator copies, which
+commit and restore every lane between two slots (1,920 and 7,680 bits), the trim contexts, whose codes
+of both modes are read in parallel (928 and 3,712 bits), and the snapshot words, which take every lane
+in one cycle so that a snapshot comes from one window (2,168 and 8,672 bits).
 
 ## Known issues
 
