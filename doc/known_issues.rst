@@ -44,8 +44,9 @@ Targets missed
   small build was stopped after 2.5 hours in its mapping, about ten modules short of timing, and the
   large build after an hour in its first coarse pass, both on a machine shared with many other jobs. The
   last whole-top figure is therefore the flat small build before the split-carry accumulators,
-  579,531 cells and a worst slack of -137.1 ps (the estimator accumulator loops). Units timed alone on
-  the present RTL all meet: tic_out +1486.5 ps, tic_ingest +1410.0 ps, tic_csr +879.0 ps, tic_ctx
+  579,531 cells and a worst slack of -137.1 ps (the estimator accumulator loops). Units timed alone in
+  this session all meet, tic_msd and tic_offgain before the accumulator's two adders were written as
+  plain additions instead of one shared prefix tree: tic_out +1486.5 ps, tic_ingest +1410.0 ps, tic_csr +879.0 ps, tic_ctx
   +899.8 ps, tic_trim +211.8 ps (small) and +139.8 ps (large), tic_msd +360.5 ps, tic_offgain
   +444.3 ps, tic_og_loop +1286.8 ps (small) and +1218.5 ps (large), tic_calseq +119.3 ps
   (``make synth-small TOP=<unit>``, ``make synth-large TOP=<unit>``). Inter-unit paths are not timed.
