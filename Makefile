@@ -152,6 +152,32 @@ rmse-long: tb-small tb-large
 	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
 	done; done; exit $$status
 
+# ERROR BUDGET
+# Outside CI. Reruns the blind spur misses with +BUDGET and BUDGET_ARGS (for example +TRUTH_OG or
+# +TRUTH_SKEW), keeps their logs in $(BUILD)/budget/BUDGET_TAG and prints each run's residual
+# offset, gain and sampling error per channel and the spur each predicts. The runs' own spur checks
+# fail where the target is missed, so this target fails only on a log without budget lines or on a
+# scoreboard mismatch. BUDGET_RUNS entries are BUILD:TEST:SEED.
+BUDGET_RUNS ?= small:cal_spurs_single:10 small:cal_spurs_dual:20 large:cal_spurs_single:2 \
+	large:cal_spurs_single:6 large:cal_spurs_dual:2 large:cal_spurs_dual:10 large:cal_spurs_dual:12 \
+	large:cal_spurs_dual:20
+BUDGET_ARGS ?=
+BUDGET_TAG ?= blind
+BUDGET_LOGS = $(foreach run,$(BUDGET_RUNS),$(BUILD)/budget/$(BUDGET_TAG)/$(subst :,_,$(run)).log)
+
+.PHONY: budget
+
+budget: $(addprefix tb-,$(sort $(foreach run,$(BUDGET_RUNS),$(word 1,$(subst :, ,$(run))))))
+	@mkdir -p $(BUILD)/budget/$(BUDGET_TAG)
+	@for run in $(BUDGET_RUNS); do echo "$${run//:/ } +BUDGET $(BUDGET_ARGS)"; done \
+	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
+	@status=0; for run in $(BUDGET_RUNS); do \
+	  log=$(BUILD)/test/$${run//:/_}.log; \
+	  cp $$log $(BUILD)/budget/$(BUDGET_TAG)/ || status=1; \
+	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
+	done; \
+	python3 dv/python/tic_budget.py $(BUDGET_LOGS) || status=1; exit $$status
+
 # COVERAGE
 # Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.
 # The simulator sits where scripts/run_tests.sh looks for it, under $(BUILD)/coverage.

@@ -610,6 +610,12 @@ class tic_target_test extends tic_test;
   int filter[3];
   int frames;
 
+  // Error budget printout and substitution of one family from the front end's truth
+  bit budget;
+  bit truth_og;
+  bit truth_skew;
+  bit truth_skew_loaded;
+
   bit dual;
   int channels;
   int groups;
@@ -635,6 +641,10 @@ class tic_target_test extends tic_test;
     weights = '{4096, 0, 0, 0, 0, 0};
     filter = '{4096, 0, 0};
     frames = Frames;
+    budget = 0;
+    truth_og = 0;
+    truth_skew = 0;
+    truth_skew_loaded = 0;
     dual = 0;
     channels = LANES;
     groups = 1;
@@ -656,10 +666,16 @@ class tic_target_test extends tic_test;
 
   // Plusargs override the settings: +EST_W, +BETA_K, +BLOCK_LOG2, +RECURSIVE, +SIGMA2,
   // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT, +OG_RAMP,
-  // +TRIM_THRESHOLD, +FRAMES, and +WEIGHTS=w0,...,w5 and +FILTER=f0,f1,f2 with 12 fraction bits
+  // +TRIM_THRESHOLD, +FRAMES, and +WEIGHTS=w0,...,w5 and +FILTER=f0,f1,f2 with 12 fraction bits.
+  // +BUDGET prints the error budget lines every 2^14 frames from 2^15. +TRUTH_OG loads offsets and
+  // gains from the front end and slows their loops to 2^-15, +TRUTH_SKEW loads codes and d once
+  // every group tracks and stops the tracker and tracking events.
   function void read_overrides();
     string text;
     int values[$];
+    budget = $test$plusargs("BUDGET");
+    truth_og = $test$plusargs("TRUTH_OG");
+    truth_skew = $test$plusargs("TRUTH_SKEW");
     void'($value$plusargs("EST_W=%d", est_window));
     void'($value$plusargs("BETA_K=%d", beta_k));
     void'($value$plusargs("BLOCK_LOG2=%d", block_log2));
@@ -683,6 +699,21 @@ class tic_target_test extends tic_test;
       parse_list(text, values);
       check(values.size() == 3, {"three taps in +FILTER=", text});
       foreach (values[i]) if (i < 3) filter[i] = values[i];
+    end
+
+    // The smallest loop gain the registers allow, 2^-15 per window. No setting stops these
+    // loops alone, because FREEZE stops every loop.
+    if (truth_og) begin
+      offset_shift = 15;
+      gain_shift = 15;
+      og_ramp = 0;
+    end
+
+    // Tracker gain 2^-31 and no tracking event, since abs(d) never exceeds 31457
+    if (truth_skew) begin
+      track_init = 31;
+      track_floor = 31;
+      trim_threshold = SKEW_LIMIT;
     end
   endfunction
 
@@ -935,6 +966,179 @@ class tic_target_test extends tic_test;
     end
   endtask
 
+  // TRUTH AND BUDGET
+
+  // Offsets and gains of the front end, relative to each group's mean, loaded through the
+  // staging set. The offset leaves every channel with the same output offset after its gain.
+  task load_truth_og();
+    int offset[LANES];
+    int gain[LANES];
+    bit [31:0] data;
+    wr(ADDR_ERR, 32'h3F);
+    for (int g = 0; g < groups; g++) begin
+      real mean_offset = 0.0;
+      real mean_inverse = 0.0;
+      for (int c = 0; c < channels; c++) begin
+        int p = int'(map[g*channels+c]);
+        mean_offset += env.fe.offset[p] / real'(channels);
+        mean_inverse += 1.0 / env.fe.gain[p] / real'(channels);
+      end
+      for (int c = 0; c < channels; c++) begin
+        int  l = g * channels + c;
+        int  p = int'(map[l]);
+        real scale = 1.0 / (env.fe.gain[p] * mean_inverse);
+        gain[l] = int'($floor((scale - 1.0) * 262144.0 + 0.5));
+        scale = 1.0 + real'(gain[l]) / 262144.0;
+        offset[l] = int'($floor(16.0 * (env.fe.offset[p] - mean_offset / scale) + 0.5));
+        wr(BASE_OFFSET_STAGE + 4 * l, 32'(offset[l]));
+        wr(BASE_GAIN_STAGE + 4 * l, 32'(gain[l]));
+      end
+    end
+    apply_now(3'b011);
+    rd(ADDR_ERR, data);
+    check(!data[ERR_APPLY_REFUSED], "offset and gain load from the truth accepted");
+    for (int l = 0; l < groups * channels; l++) begin
+      rd_expect(BASE_OFFSET + 4 * l, 32'(offset[l]));
+      rd_expect(BASE_GAIN + 4 * l, 32'(gain[l]));
+    end
+    note("offsets and gains loaded from the front end, loop gain 2^-15");
+  endtask
+
+  // Codes to the nearest true step from the reference channel, then d to the sampling error
+  // left, less its group mean. Both are refused unless frozen with no event busy.
+  task load_truth_skew();
+    int code[LANES];
+    int skew[LANES];
+    int moved = 0;
+    int clamped = 0;
+    bit [31:0] data;
+    freeze_wait(1);
+    wr(ADDR_ERR, 32'h3F);
+    for (int g = 0; g < groups; g++) begin
+      int p_ref = int'(map[g*channels+est_ref%channels]);
+      for (int c = 0; c < channels; c++) begin
+        int l = g * channels + c;
+        int p = int'(map[l]);
+        rd(BASE_TRIM_CODE + 4 * l, data);
+        code[l] = int'(data);
+        check(code[l] == env.fe.code[p], $sformatf("lane %0d: landed code is the running code", p));
+        if (c != est_ref % channels) begin
+          real need = env.fe.effective_skew(p) - env.fe.effective_skew(p_ref);
+          int  target = code[l] + int'($floor(need / env.fe.step_true(p) + 0.5));
+          if (target < 0) target = 0;
+          if (target > 127) target = 127;
+          if (target != code[l]) moved++;
+          code[l] = target;
+        end
+        wr(BASE_TRIM_STAGE + 4 * l, 32'(code[l]));
+      end
+    end
+    if (moved > 0) begin
+      wr(ADDR_TRIM_MOVE, 1);
+      rd(ADDR_ERR, data);
+      check(!data[ERR_MOVE_REFUSED], "trim move to the true codes accepted");
+      wait_event_done(200);
+      wait_slots(10);
+    end
+
+    for (int g = 0; g < groups; g++) begin
+      real mean_left = 0.0;
+      for (int c = 0; c < channels; c++) begin
+        mean_left += env.fe.channel_skew(g * channels + c) / real'(channels);
+      end
+      for (int c = 0; c < channels; c++) begin
+        int l = g * channels + c;
+        check(env.fe.code[int'(map[l])] == code[l], $sformatf(
+              "lane %0d runs code %0d", map[l], code[l]));
+        skew[l] = int'($floor((env.fe.channel_skew(l) - mean_left) * Ts + 0.5));
+        if (skew[l] > SKEW_LIMIT || skew[l] < -SKEW_LIMIT) clamped++;
+        if (skew[l] > SKEW_LIMIT) skew[l] = SKEW_LIMIT;
+        if (skew[l] < -SKEW_LIMIT) skew[l] = -SKEW_LIMIT;
+        wr(BASE_SKEW_STAGE + 4 * l, 32'(skew[l]));
+      end
+    end
+    apply_now(3'b100);
+    rd(ADDR_ERR, data);
+    check(!data[ERR_APPLY_REFUSED], "skew load from the truth accepted");
+    for (int l = 0; l < groups * channels; l++) rd_expect(BASE_SKEW + 4 * l, 32'(skew[l]));
+    freeze(0);
+    note($sformatf(
+         "codes and d loaded from the front end at slot %0d: %0d codes moved, %0d d clamped",
+         slot_now(),
+         moved,
+         clamped
+         ));
+  endtask
+
+  // One line per channel with the front end's truth beside what the block applies: offset
+  // (output LSB), gain (2^-18), d (2^-20 Ts) and code from the registers, and the true offset
+  // (LSB), gain, skew and step (Ts). tic_budget.py turns them into the error budget.
+  task budget_lines(longint mark);
+    bit [31:0] data;
+    for (int g = 0; g < groups; g++) begin
+      real freq = 0.0;
+      real amplitude = env.fe.gauss_rms[g];
+      if (env.fe.source[g] == SRC_TONES && env.fe.tones[g].size() > 0) begin
+        freq = env.fe.tones[g][0].freq;
+        amplitude = env.fe.tones[g][0].amp;
+      end
+      note($sformatf(
+           "BUDGET_INPUT %0d g %0d K %0d freq %0.8f amp %0.3f", mark, g, channels, freq, amplitude
+           ));
+      for (int c = 0; c < channels; c++) begin
+        int l = g * channels + c;
+        int p = int'(map[l]);
+        int offset;
+        int gain;
+        int skew;
+        int code;
+        rd(BASE_OFFSET + 4 * l, data);
+        offset = int'($signed(data));
+        rd(BASE_GAIN + 4 * l, data);
+        gain = int'($signed(data));
+        rd(BASE_SKEW + 4 * l, data);
+        skew = int'($signed(data));
+        rd(BASE_TRIM_CODE + 4 * l, data);
+        code = int'(data);
+        note($sformatf(
+             "BUDGET %0d g %0d c %0d lane %0d offset %0d gain %0d d %0d code %0d landed %0d true_offset %0.6f true_gain %0.9f true_skew %0.9f true_step %0.9f",
+             mark,
+             g,
+             c,
+             p,
+             offset,
+             gain,
+             skew,
+             code,
+             env.fe.code[p],
+             env.fe.offset[p],
+             env.fe.gain[p],
+             env.fe.skew[p],
+             env.fe.step_true(
+                 p
+             )
+             ));
+      end
+    end
+  endtask
+
+  // Work at every 2^14-frame mark of a calibration run
+  task checkpoint(longint mark);
+    bit [31:0] status;
+    bit tracking = 1;
+    if (budget && mark >= longint'(1 << 15)) budget_lines(mark);
+    if (!truth_skew || truth_skew_loaded) return;
+    rd(AddrEstStatus, status);
+    for (int g = 0; g < groups; g++) if (status[2*g+:2] != 2'd2) tracking = 0;
+    if (!tracking) return;
+    load_truth_skew();
+    truth_skew_loaded = 1;
+  endtask
+
+  task check_truth_loaded();
+    if (truth_skew) check(truth_skew_loaded, "codes and d loaded from the truth before the end");
+  endtask
+
   // Status and skew figures of the running mode
   task report_progress(string tag, output real rmse[GROUPS], output real residual[GROUPS]);
     bit [31:0] status;
@@ -1033,6 +1237,7 @@ class tic_target_test extends tic_test;
       trace_span(start, mark - (1 << 14), mark);
       wait_slot(start + mark);
       report_progress($sformatf("%s, %0d frames", tag, mark), rmse, residual);
+      checkpoint(mark);
     end
     wait_slot(start + longint'(count));
   endtask
@@ -1561,18 +1766,23 @@ class tic_test_cal_spurs extends tic_target_test;
   endfunction
 
   virtual task body();
-    real freq  [GROUPS];
-    real worst;
-    bit  ok;
+    real    freq  [GROUPS];
+    real    worst;
+    bit     ok;
+    longint start;
     impairments(tic_frontend::noise_for_snr(ToneAmplitude, 60.0));
     spur_tones(freq);
     print_mismatch();
     hw_reset();
     enter_mode(dual);
     check_step_assumption();
+    if (truth_og) load_truth_og();
     configure_cal(1);
-    run_frames(slot_now(), frames, "converging");
+    start = slot_now();
+    run_frames(start, frames, "converging");
     measure_spurs("converged", 8192, worst, ok);
+    if (budget) budget_lines(slot_now() - start);
+    check_truth_loaded();
     for (int g = 0; g < groups; g++) print_channels(g);
     check(ok && worst <= SpurLimit, $sformatf(
           "spurs at or below %0.0f dBc after %0d frames (worst %0.2f dBc)", SpurLimit, frames, worst
@@ -1616,6 +1826,7 @@ class tic_test_cal_rmse extends tic_target_test;
     hw_reset();
     enter_mode(dual);
     check_step_assumption();
+    if (truth_og) load_truth_og();
     configure_cal(1);
     start = slot_now();
     for (int g = 0; g < GROUPS; g++) begin
@@ -1628,6 +1839,7 @@ class tic_test_cal_rmse extends tic_target_test;
       trace_span(start, mark - (1 << 14), mark);
       wait_slot(start + mark);
       report_progress($sformatf("%0d frames", mark), rmse, residual);
+      checkpoint(mark);
       for (int g = 0; g < groups; g++) begin
         if (rmse[g] > RmseTarget) held[g] = -1;
         else if (held[g] < 0) held[g] = mark;
@@ -1639,6 +1851,7 @@ class tic_test_cal_rmse extends tic_target_test;
         end
       end
     end
+    check_truth_loaded();
     for (int g = 0; g < groups; g++) begin
       print_channels(g);
       if (at_target[g] < 0.0) begin
