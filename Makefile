@@ -169,7 +169,7 @@ BUDGET_LOGS = $(foreach run,$(BUDGET_RUNS),$(BUILD)/budget/$(BUDGET_TAG)/$(subst
 
 budget: $(addprefix tb-,$(sort $(foreach run,$(BUDGET_RUNS),$(word 1,$(subst :, ,$(run))))))
 	@mkdir -p $(BUILD)/budget/$(BUDGET_TAG)
-	@for run in $(BUDGET_RUNS); do echo "$${run//:/ } +BUDGET $(BUDGET_ARGS)"; done \
+	@for run in $(BUDGET_RUNS); do echo "$${run//:/ } $(strip +BUDGET $(BUDGET_ARGS))"; done \
 	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
 	@status=0; for run in $(BUDGET_RUNS); do \
 	  log=$(BUILD)/test/$${run//:/_}.log; \

@@ -510,8 +510,8 @@ part of that error at 2^17 frames (K = 8, seed 6, 0.0104 Ts), and without seed 6
 0.0040 Ts, at the theory. The overshoot is larger than the scalar loop of the model predicts (1.4
 times the starting error), and it stays with TRACK_INIT = 2, with BETA_K = 8 or 10, and with tracking
 events turned off (TRIM_THRESHOLD = 31457), all set through ``RMSE_ARGS``. Its cause is still open.
-Tracking starts while the offset and gain loops are still converging, and we have not yet separated
-the two.
+Tracking starts while the offset and gain loops are still converging, but the overshoot stays with the
+offsets and gains taken from the truth (see Spur misses against the error budget).
 
 The own estimate is dominated by the learned steps. On Gaussian input the tracker overshoots in its
 first updates, so d crosses TRIM_THRESHOLD in nearly every window (39 of the 44 tracking events of K = 8
@@ -524,3 +524,209 @@ With the 0.2 fs Gaussian weights and the ring filter that the model prints for t
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
 2^17 frames), against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve
 (0.022 and 0.018 Ts), for the reason above. The RMSE tests keep the reset weights.
+
+Spur misses against the error budget
+------------------------------------
+
+Eight of the 80 blind spur runs miss -70 dBc after 2^17 frames (``cal_spurs_single``,
+``cal_spurs_dual``, doc/known_issues.rst). We split each miss into the three families of mismatch that
+make interleaving spurs. With ``+BUDGET`` the calibration tests print, every 2^14 frames from 2^15 and
+once more after the spur capture, every channel's true offset, gain, skew and trim step from the front
+end beside the OFFSET, GAIN, SKEW and TRIM_CODE registers as read over APB. ``dv/python/tic_budget.py``
+forms what each channel leaves, each relative to its group mean because a common offset, gain or delay
+makes no interleaving spur:
+
+- offset (16 o_true - o)(1 + g) / 16, in converter LSB,
+- gain G_true (1 + g), in ppm,
+- sampling error skew_true - (code - 64) step_true - d, in Ts, with the code that has landed at the
+  converter.
+
+Each family alone is then applied to ideal samples of the test's tone and analysed by the same windowed
+FFT as ``dv/python/tic_spectrum.py``, and read at the bin of the worst measured spur. ``make budget``
+reruns the misses and prints the tables. ``BUDGET_ARGS`` adds plusargs to every run and
+``BUDGET_TAG`` keeps the logs of a variant apart.
+
+Two plusargs take one family from the front end and leave the other calibrated blind:
+
+- ``+TRUTH_OG`` loads every offset and gain relative to its group mean through the staging set before
+  calibration starts, and sets OFFSET_SHIFT and GAIN_SHIFT to 15 with OG_RAMP 0. That leaves a loop
+  gain of 2^-15 per window, the smallest the registers allow, because FREEZE stops every loop at once.
+- ``+TRUTH_SKEW`` sets TRACK_INIT and TRACK_FLOOR to 31 (a tracker gain of 2^-31) and TRIM_THRESHOLD to
+  31457, which no d can exceed, so no tracking event starts. Acquisition runs blind as usual. At the
+  first 2^14-frame mark where every group tracks, the test freezes, moves the codes to the nearest true
+  step from the reference channel, loads d with the sampling error left less its group mean, and
+  releases. That was at 33,179 to 65,984 frames.
+
+The reference model follows the registers, so the scoreboard checks every output frame of these runs
+bit for bit as in any other run, and found no mismatch in any run below.
+
+.. list-table:: Blind misses at 2^17 frames, spur levels in dBc
+   :header-rows: 1
+
+   * - Run
+     - K, tone (fs)
+     - Worst measured
+     - Offset alone
+     - Gain alone
+     - Sampling alone
+     - All three
+     - Residual that makes it
+   * - small single 10
+     - 8, 0.12439
+     - -59.85, image 6
+     - -59.16
+     - -74.54
+     - -116.8
+     - -59.04
+     - offset 2.81 LSB rms, falling
+   * - small dual 20, group 1
+     - 4, 0.12439
+     - -69.92, image 1
+     - none
+     - -69.45
+     - -96.9
+     - -69.12
+     - gain 476 ppm rms, falling
+   * - large single 2
+     - 32, 0.03162
+     - -67.65, image 2
+     - -107.6
+     - -114.6
+     - -67.58
+     - -67.59
+     - sampling 0.0030 Ts rms, fixed
+   * - large single 6
+     - 32, 0.07800
+     - -57.96, image 5
+     - none
+     - -106.3
+     - -58.11
+     - -58.08
+     - sampling 0.0036 Ts rms, fixed
+   * - large dual 2, group 0
+     - 16, 0.03162
+     - -61.27, image 1
+     - none
+     - -112.2
+     - -61.54
+     - -61.51
+     - sampling 0.0060 Ts rms, fixed
+   * - large dual 10, group 0
+     - 16, 0.12439
+     - -59.80, image 12
+     - -60.98
+     - -94.15
+     - -66.10
+     - -59.78
+     - offset 2.27 LSB rms, falling, and sampling 0.0009 Ts rms, fixed
+   * - large dual 12, group 1
+     - 16, 0.03162
+     - -61.22, image 1
+     - none
+     - -118.6
+     - -61.42
+     - -61.43
+     - sampling 0.0061 Ts rms, fixed
+   * - large dual 20, group 1
+     - 16, 0.12439
+     - -59.65, image 12
+     - -61.06
+     - -94.52
+     - -66.07
+     - -59.86
+     - offset 2.26 LSB rms, falling, and sampling 0.0009 Ts rms, fixed
+
+"None" means that the family puts nothing into that bin (below -150 dBc). The other group of each
+dual run meets the target. Small dual 20 missed by 0.08 dB in this run with ``+BUDGET`` and by 0.24 dB
+in ``make test``. The sum of the three families is within 0.9 dB of the measured spur in every miss.
+Over the last 32,768 frames the sampling patterns change by 0.4% to 6% of their size, so we call them
+fixed, while the offsets and gains that make a miss change by 23% to 34% and are still falling. They
+drop by a factor of about 2.5 from 2^15 to 2^17 frames (small single 10: 6.99, 5.56, 4.45, 3.97, 3.54,
+3.15 and 2.81 LSB rms in steps of 2^14 frames).
+
+.. list-table:: Substitution runs, worst spur in dBc
+   :header-rows: 1
+
+   * - Run
+     - Blind
+     - Offsets and gains from the truth
+     - Codes and d from the truth
+     - Both from the truth
+   * - small single 10
+     - -59.85
+     - -85.59
+     - -60.43
+     -
+   * - small dual 20
+     - -69.92
+     - -84.35
+     - -70.29
+     -
+   * - large single 2
+     - -67.65
+     - -67.66
+     - -83.40
+     -
+   * - large single 6
+     - -57.96
+     - -58.06
+     - -82.76
+     -
+   * - large dual 2
+     - -61.27
+     - -61.46
+     - -81.37
+     -
+   * - large dual 10
+     - -59.80
+     - -66.03
+     - -60.93
+     - -82.50
+   * - large dual 20
+     - -59.65
+     - -65.90
+     - -60.86
+     - -81.84
+   * - large dual 12
+     - -61.22
+     - -61.23
+     - -82.41
+     -
+
+Small dual 20 passes with the skew from the truth by 0.29 dB only, and its gain error (543 ppm rms)
+still predicts -68.3 dBc, so the skew family is not what makes that miss. No run passes with each
+family alone and misses with both.
+
+Every miss has its tone within 0.025 fs/(2K) of a multiple of fs/(2K) (2fK is 1.990 and 0.995 in the
+small misses, and 2.023, 4.992, 1.012 and 3.980 in the large ones). Of the groups that pass, only small
+dual 10 (group 0, the tone of small dual 20 group 1) comes as close, and large single 10 (2fK = 7.961)
+comes within 0.04. Three mechanisms follow from it:
+
+- Tracker, large single 2 and 6, large dual 2 and 12, part of large dual 10 and 20. At 32,768 frames,
+  just after acquisition, the sampling error is 1.6e-4 to 3.6e-4 Ts rms. The tracker then drives the group to a fixed pattern at the spatial mode
+  round(2fK), where its imbalance is zero while the sampling error is not. For K = 16 and 32 a tone on
+  bin b of the 8192-point grid advances the 2f ripple of every MSD by b or 2b whole cycles in a
+  256-frame window, so the committed recursive C read at each window end carries the same ripple every
+  time. Its size relative to C is about 2^-BETA_K / (2 pi abs(2fK - round(2fK))), and the tracker
+  takes it as skew.
+  On large single 2 with only BETA_K changed, the sampling error left is 0.0120 Ts rms at BETA_K 10
+  (-55.5 dBc), 0.0030 at 12 and 0.0012 at 14 (-75.2 dBc), as that size predicts from 12 to 10.
+- Offset loop, small single 10, large dual 10 and 20. The tone lies 5 bins below fs/8, which is a
+  multiple of fs/K for K = 8 and 16, so every channel sees a beat near DC that the 256-frame window
+  means do not cancel. The loop averages it out only as its gain falls.
+- Gain loop, small dual 20. The same tone is an odd multiple of fs/(2K) for K = 4, 6.1e-4 fs from
+  fs/8 and so outside the band that the variance-spread check refuses (3.8e-4 fs). The channel powers
+  depend on the tone's phase and average out only slowly.
+
+The offset and gain loops can be told apart from the tracker on Gaussian input too. With offsets and
+gains from the truth (``+TRUTH_OG``, and ``+CAL_TRACE=8`` for a trace every 2048 frames), the
+overshoot at the start of tracking (Block against theory) stays. The sampling error relative to the
+reference peaks within 2^16 frames of entering TRACK at 0.0104 to 0.0379 Ts for K = 8 (0.0101 to
+0.0393 blind) and 0.0154 to 0.0435 Ts for K = 4 (0.0158 to 0.0467 blind), seeds 1 to 6 of the small
+build. The residual at 2^17 frames is 0.00537 Ts (K = 8) and 0.00500 Ts (K = 4) RMS over the seeds,
+against 0.00553 and 0.00497 blind, while the offsets and gains left are 0.03 LSB and 10 to 60 ppm rms.
+Seed 1 of the large build gives the same picture: a peak of 0.0373 Ts (K = 32) and 0.0351 and
+0.0434 Ts (K = 16) with the truth, against 0.0310, 0.0314 and 0.0425 Ts blind, and a residual of
+0.0211, 0.0061 and 0.0067 Ts against 0.0195, 0.0056 and 0.0068 Ts. Blind, the gains left on this
+input are about 2,000 ppm rms at 2^17 frames in the large build, and the skew still does not improve
+when they are removed. The overshoot therefore does not come from the offset and gain loops.

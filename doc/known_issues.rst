@@ -13,20 +13,25 @@ Targets missed
   build meets it in 34 of 40 runs and misses in single seeds 2 and 6 (-66.9, -58.1 dBc) and dual seeds
   2, 10, 12 and 20 (-61.6, -60.0, -61.4, -59.9 dBc). The small build misses in single seed 10
   (-59.7 dBc, an image spur beside a tone five bins below fs/8) and dual seed 20 (-69.8 dBc, an image
-  spur), which both passed with the earlier loops. Single seed 6 keeps a skew mode of about
-  0.005 Ts that the tracker does not remove and that the gain error of the earlier loops happened to
-  cancel. The causes of single seed 2, dual seeds 2 and 12 (image spurs) and of the two small misses are
-  not established. The tones of dual seeds 10 and 20 (0.12439 and 0.23987 fs at K = 16) are outside
-  every band that the variance-spread check refuses, so their cause is not established either. This is
-  the second design of the loops after three trials at a fixed loop gain, and the misses stay listed
-  with these figures.
+  spur), which both passed with the earlier loops. Every miss has its tone within 0.025 fs/(2K) of a
+  multiple of fs/(2K), and the error budget and the substitution runs of doc/estimator.rst (Spur
+  misses against the error budget, ``make budget``) give the cause of each. Large single seeds 2 and 6
+  and dual seeds 2 and 12 miss through a fixed tracker bias at the spatial mode round(2fK), which
+  scales with 2^-BETA_K as an MSD ripple at 2f read at the same phase at every window end would. Large
+  dual seeds 10 and 20 miss
+  through the offset loop and that tracker bias together. Small single seed 10 misses through the
+  offset loop and small dual seed 20 through the gain loop, both on a tone five bins below fs/8 that
+  biases the window estimates of these loops.
+  This is the second design of the loops after three trials at a fixed loop gain, and the misses stay
+  listed with these figures.
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
   ``cal_rmse_dual``). The sampling error left is 0.0050 Ts at K = 4 and 0.0056 Ts at K = 8 (RMS over
   seeds 1 to 6), and 0.0056 to 0.0067 Ts at K = 16 and 0.0206 Ts at K = 32 (seed 1). The block's own
   estimate is 0.0110, 0.061, 0.0068 to 0.0129 and 0.0206 Ts. The floor of the reset estimator is
   already 0.0030 to 0.0058 Ts and the tracker theory 0.0040 to 0.0077 Ts, and the start of tracking
   adds 25 to 31% above that at K = 4 and 8 (a factor of 2.7 at K = 32) through an overshoot whose cause
-  is open (doc/estimator.rst, Block against theory). The sampling error holds 0.002 Ts from 196,608 to
+  is open (doc/estimator.rst, Block against theory). It stays with the offsets and gains taken from
+  the truth, so it is not the offset and gain loops. The sampling error holds 0.002 Ts from 196,608 to
   933,888 frames at K = 4 to 16 and not within 2^20 frames at K = 32 (``make rmse-long``).
 - Step learning arms while the tracker still overshoots at the start of tracking, so the learned steps
   end further from the true step than the reset step in 4 of 6 K = 8 seeds (up to 1.39 steps), which

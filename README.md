@@ -103,6 +103,7 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on the units of `PNR_UNITS` of the small build, and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
 | `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
 | `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
+| `budget` | Reruns the blind spur misses (`BUDGET_RUNS`) with `+BUDGET` and `BUDGET_ARGS`, for example `+TRUTH_OG` or `+TRUTH_SKEW`, and prints per channel the offset, gain and sampling error left against the front end's truth and the spur each predicts (`dv/python/tic_budget.py`). Not part of CI. |
 | `rmse-long` | The skew RMSE tests for `RMSE_FRAMES` frames (2^20 by default), printing the frame count from which each group holds 0.002 Ts. Not part of CI. |
 
 The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/tic_small.f`).
