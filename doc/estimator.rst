@@ -638,11 +638,11 @@ bit for bit as in any other run, and found no mismatch in any run below.
 
 "None" means that the family puts nothing into that bin (below -150 dBc). The other group of each
 dual run meets the target. Small dual 20 missed by 0.08 dB in this run with ``+BUDGET`` and by 0.24 dB
-in ``make test``. The sum of the three families is within 0.9 dB of the measured spur in every miss.
+in its run of ``dv/tests.list``. The per-channel tables are in the output of ``make budget``. The sum of the three families is within 0.9 dB of the measured spur in every miss.
 Over the last 32,768 frames the sampling patterns change by 0.4% to 6% of their size, so we call them
 fixed, while the offsets and gains that make a miss change by 23% to 34% and are still falling. They
-drop by a factor of about 2.5 from 2^15 to 2^17 frames (small single 10: 6.99, 5.56, 4.45, 3.97, 3.54,
-3.15 and 2.81 LSB rms in steps of 2^14 frames).
+drop by a factor of 2.5 (offsets) and 3.3 (gain of small dual 20) from 2^15 to 2^17 frames (small
+single 10: 6.99, 5.56, 4.45, 3.97, 3.54, 3.15 and 2.81 LSB rms in steps of 2^14 frames).
 
 .. list-table:: Substitution runs, worst spur in dBc
    :header-rows: 1
@@ -702,15 +702,16 @@ small misses, and 2.023, 4.992, 1.012 and 3.980 in the large ones). Of the group
 dual 10 (group 0, the tone of small dual 20 group 1) comes as close, and large single 10 (2fK = 7.961)
 comes within 0.04. Three mechanisms follow from it:
 
-- Tracker, large single 2 and 6, large dual 2 and 12, part of large dual 10 and 20. At 32,768 frames,
-  just after acquisition, the sampling error is 1.6e-4 to 3.6e-4 Ts rms. The tracker then drives the group to a fixed pattern at the spatial mode
-  round(2fK), where its imbalance is zero while the sampling error is not. For K = 16 and 32 a tone on
-  bin b of the 8192-point grid advances the 2f ripple of every MSD by b or 2b whole cycles in a
-  256-frame window, so the committed recursive C read at each window end carries the same ripple every
-  time. Its size relative to C is about 2^-BETA_K / (2 pi abs(2fK - round(2fK))), and the tracker
-  takes it as skew.
-  On large single 2 with only BETA_K changed, the sampling error left is 0.0120 Ts rms at BETA_K 10
-  (-55.5 dBc), 0.0030 at 12 and 0.0012 at 14 (-75.2 dBc), as that size predicts from 12 to 10.
+- Tracker, large single 2 and 6, large dual 2 and 12, part of large dual 10 and 20. At 32,768
+  frames, about when tracking starts, the sampling error is 1.6e-4 to 3.6e-4 Ts rms. The tracker then
+  drives the group to a fixed pattern at the spatial mode round(2fK), where its imbalance is zero while
+  the sampling error is not. For K = 16 and 32 a tone on bin b of the 8192-point grid advances the 2f
+  ripple of every MSD by b or 2b whole cycles in a 256-frame window, so the committed recursive C read
+  at each window end carries the same ripple every time. Its size relative to C is about
+  2^-BETA_K / (2 pi abs(2fK - round(2fK))), and the tracker takes it as skew. On large single 2 with
+  only BETA_K changed, the sampling error left is 0.0120 Ts rms at BETA_K 10 (-55.5 dBc), 0.0030 at
+  12 and 0.0012 at 14 (-75.2 dBc). That is four times more from 12 to 10, as the ripple predicts, and
+  2.4 times less from 12 to 14.
 - Offset loop, small single 10, large dual 10 and 20. The tone lies 5 bins below fs/8, which is a
   multiple of fs/K for K = 8 and 16, so every channel sees a beat near DC that the 256-frame window
   means do not cancel. The loop averages it out only as its gain falls.
