@@ -177,7 +177,11 @@ def report(path, points, final_mark):
                 changes.append(f"{math.sqrt(float(np.mean(((now[family] - values[family]) * factor) ** 2))):.4g}")
             print(f"   {mark:7d}   {cells[0]:>14s}  {cells[1]:>14s}  {cells[2]:>17s}  {', '.join(changes)}")
 
-        if freq <= 0.0 or not spectra.get(g):
+        if freq <= 0.0:
+            continue
+        if not spectra.get(g):
+            print(f"   no spectrum lines for group {g}, so no prediction")
+            status = 1
             continue
         measured = max(spectra[g], key=lambda entry: entry[1])
         print(f"   measured worst of the group {measured[1]:.2f} dBc at {measured[0]:.6f} fs ({measured[2]})")
