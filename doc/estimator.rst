@@ -638,7 +638,118 @@ bit for bit as in any other run, and found no mismatch in any run below.
 
 "None" means that the family puts nothing into that bin (below -150 dBc). The other group of each
 dual run meets the target. Small dual 20 missed by 0.08 dB in this run with ``+BUDGET`` and by 0.24 dB
-in its run of ``dv/tests.list``. The per-channel tables are in the output of ``make budget``. The sum of the three families is within 0.9 dB of the measured spur in every miss.
+in its run of ``dv/tests.list``. The sum of the three families is within 0.9 dB of the measured spur in
+every miss. ``make budget`` prints the per-channel tables, of which one follows.
+
+.. list-table:: Large dual 2, group 0, at 2^17 frames, relative to the group means
+   :header-rows: 1
+
+   * - Channel
+     - Code
+     - d (Ts)
+     - Offset (LSB)
+     - Gain (ppm)
+     - Sampling (Ts)
+   * - 0
+     - 64
+     - +0.000541
+     - +0.069
+     - +1.5
+     - -0.000508
+   * - 1
+     - 43
+     - +0.002675
+     - +0.054
+     - +12.8
+     - +0.002748
+   * - 2
+     - 74
+     - +0.002095
+     - +0.028
+     - -12.1
+     - +0.005509
+   * - 3
+     - 48
+     - +0.002788
+     - +0.103
+     - +6.2
+     - +0.007764
+   * - 4
+     - 73
+     - +0.000724
+     - +0.078
+     - +3.8
+     - +0.008351
+   * - 5
+     - 89
+     - +0.001764
+     - +0.007
+     - +2.9
+     - +0.007956
+   * - 6
+     - 73
+     - +0.002553
+     - +0.032
+     - -12.5
+     - +0.006331
+   * - 7
+     - 101
+     - +0.001258
+     - +0.004
+     - -6.5
+     - +0.003690
+   * - 8
+     - 61
+     - -0.001137
+     - -0.034
+     - -5.6
+     - +0.000465
+   * - 9
+     - 92
+     - -0.002007
+     - -0.042
+     - -7.1
+     - -0.002808
+   * - 10
+     - 93
+     - -0.001678
+     - -0.047
+     - +15.6
+     - -0.005626
+   * - 11
+     - 77
+     - -0.001379
+     - -0.032
+     - -12.7
+     - -0.007560
+   * - 12
+     - 93
+     - -0.001836
+     - -0.102
+     - -4.3
+     - -0.008432
+   * - 13
+     - 62
+     - -0.002075
+     - -0.065
+     - +4.0
+     - -0.007942
+   * - 14
+     - 85
+     - -0.001847
+     - -0.013
+     - +12.0
+     - -0.006274
+   * - 15
+     - 90
+     - -0.002444
+     - -0.040
+     - +1.9
+     - -0.003664
+
+The sampling error is the spatial mode 1 of the 16 channels with an amplitude of 0.0084 Ts, while the
+offsets and gains left are below 0.11 LSB and 16 ppm.
+
 Over the last 32,768 frames the sampling patterns change by 0.4% to 6% of their size, so we call them
 fixed, while the offsets and gains that make a miss change by 23% to 34% and are still falling. They
 drop by a factor of 2.5 (offsets) and 3.3 (gain of small dual 20) from 2^15 to 2^17 frames (small
