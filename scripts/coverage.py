@@ -46,28 +46,29 @@ def select_runs(tests):
         words = line.split()
         if not words or words[0].startswith("#") or words[0] == "known":
             continue
-        listed[" ".join(words[:3])] = line.strip()
+        listed.setdefault(" ".join(words[:3]), []).append(line.strip())
     missing = [run for run in RUNS if run not in listed]
     if missing:
         fail("not passing runs of " + tests + ": " + ", ".join(missing))
-    return [listed[run] for run in RUNS]
+    shared = [run for run in RUNS if len(listed[run]) > 1]
+    if shared:
+        fail("more than one passing line of " + tests + " for " + ", ".join(shared))
+    return [listed[run][0] for run in RUNS]
 
 
 def run_tests(build, runs):
-    data = build / "data"
-    data.mkdir(parents=True, exist_ok=True)
-    for old in data.glob("*.dat"):
-        old.unlink()
-
+    # Each run writes its data into its own output folder, named by scripts/run_tests.sh.
     files = []
-    lines = []
     for line in runs:
-        words = line.split()
-        file = data / ("_".join(words[:3]) + ".dat")
+        name = subprocess.run(["scripts/run_tests.sh", "--name", *line.split()], capture_output=True,
+                              text=True, check=True).stdout.strip()
+        file = build / "test" / name / "coverage.dat"
+        if file.exists():
+            file.unlink()
         files.append(file)
-        lines.append(f"{line} +verilator+coverage+file+{file.resolve()}")
-    run_list = build / "runs.list"
-    run_list.write_text("\n".join(lines) + "\n")
+    build.mkdir(parents=True, exist_ok=True)
+    run_list = build / "coverage.list"
+    run_list.write_text("\n".join(runs) + "\n")
 
     if subprocess.run(["scripts/run_tests.sh", str(run_list)]).returncode != 0:
         fail("a test run failed")
