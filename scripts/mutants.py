@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import filecmp
 import hashlib
 import math
 import os
@@ -9,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -16,7 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants_waived.tsv"
 TESTS = ROOT / "dv" / "tests.list"
-WORK = ROOT / "build" / "mutants"
+WORK = ROOT / os.environ.get("BUILD", "build") / "mutants"
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
 MAX_WAIVED = 2
 
@@ -278,10 +280,11 @@ def read_table():
 
 
 def read_tests():
+    # A mutant's test is the first passing line of that test.
     tests = {}
     for line in TESTS.read_text().splitlines():
         fields = line.split()
-        if fields and not fields[0].startswith("#") and len(fields) >= 3:
+        if fields and not fields[0].startswith("#") and fields[0] != "known" and len(fields) >= 3:
             tests.setdefault(fields[1], (fields[0], fields[2], fields[3:]))
     return tests
 
@@ -382,17 +385,43 @@ def apply(row, target):
     return None
 
 
+# Every build of the mutants compiles one object per Verilator output file (OUTPUT_GROUPS=0). A mutant
+# changes one or two of those files, so its build takes the objects of every unchanged file from the
+# baseline build of its size and compiles only the rest.
 MUTANT_OPT = "SIM_OPT=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+OBJECTS = (".o", ".d", ".gch")
+SOURCES = (".cpp", ".h", ".mk")
 
 
-def build(target, build_name, jobs):
+def reuse(baseline, target):
+    baseline, target = Path(baseline), Path(target)
+    if not baseline.is_dir():
+        sys.exit(f"no baseline build in {baseline}")
+    taken = 0
+    for old in sorted(baseline.iterdir()):
+        new = target / old.name
+        if old.name.endswith(OBJECTS):
+            shutil.copy2(old, new)
+        elif old.name.endswith(SOURCES) and new.is_file() and filecmp.cmp(old, new, shallow=False):
+            # The file is the baseline's, so it gets the baseline's time, which is older than the
+            # object made from it.
+            times = old.stat()
+            os.utime(new, ns=(times.st_atime_ns, times.st_mtime_ns))
+            taken += 1
+    print(f"{taken} generated files unchanged from {baseline}")
+
+
+def build(target, build_name, jobs, baseline=None):
     env = dict(os.environ, BUILD="build", JOBS=str(jobs))
+    env.pop("MAKEFLAGS", None)
     log = target / "build" / f"mutant_{build_name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
+    command = ["make", "--no-print-directory", f"tb-{build_name}", f"JOBS={jobs}", "OUTPUT_GROUPS=0",
+               MUTANT_OPT]
+    if baseline:
+        command.append(f"REUSE_FROM={baseline / 'build' / 'tb' / build_name}")
     with open(log, "w") as handle:
-        made = subprocess.run(["make", "--no-print-directory", f"tb-{build_name}", f"JOBS={jobs}",
-                               MUTANT_OPT], cwd=target, env=env, stdout=handle,
-                              stderr=subprocess.STDOUT)
+        made = subprocess.run(command, cwd=target, env=env, stdout=handle, stderr=subprocess.STDOUT)
     return made.returncode == 0
 
 
@@ -403,14 +432,6 @@ def run_test(target, test, tests):
         ran = subprocess.run(["scripts/run_tests.sh", "--one", build_name, test, seed, *plusargs],
                              cwd=target, env=env, stdout=handle, stderr=subprocess.STDOUT)
     return "passed" if ran.returncode == 0 else "failed"
-
-
-def build_and_run(target, test, tests, jobs):
-    if not build(target, tests[test][0], jobs):
-        return "does not build"
-    outcome = run_test(target, test, tests)
-    shutil.rmtree(target / "build" / "tb", ignore_errors=True)
-    return outcome
 
 
 def run(args):
@@ -437,8 +458,10 @@ def run(args):
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
 
-    parallel = args.jobs or max(1, os.cpu_count() // 2)
-    jobs = max(1, os.cpu_count() // parallel)
+    # The baselines build on every core. A mutant's build is mostly single-threaded (Verilator and
+    # one or two compiles), so as many mutants run at once as there are cores.
+    cores = args.cores or int(os.environ.get("JOBS") or os.cpu_count())
+    parallel = args.jobs or cores
 
     # A mutant counts as killed only if the same test passes on the unchanged sources. The unchanged
     # sources are built once per build and every needed test runs on that build.
@@ -448,9 +471,9 @@ def run(args):
     def baseline_build(build_name):
         target = WORK / f"baseline_{build_name}"
         copy_repository(target)
-        return build(target, build_name, jobs)
+        return build(target, build_name, max(1, cores // len(builds)))
 
-    with ThreadPoolExecutor(parallel) as pool:
+    with ThreadPoolExecutor(len(builds)) as pool:
         built = dict(zip(builds, pool.map(baseline_build, builds)))
 
     def baseline(test):
@@ -461,18 +484,23 @@ def run(args):
 
     def mutant(row):
         target = WORK / row["id"]
+        start = time.monotonic()
         copy_repository(target)
         problem = apply(row, target)
         if problem:
             return problem
         build_name = tests[row["test"]][0]
-        if not build(target, build_name, jobs):
+        if not built[build_name]:
+            return "baseline fails"
+        if not build(target, build_name, 2, WORK / f"baseline_{build_name}"):
             return "does not build"
+        built = time.monotonic()
         if base[row["test"]].result() != "passed":
             return "baseline fails"
         result = {"failed": "killed", "passed": "survived"}[run_test(target, row["test"], tests)]
         shutil.rmtree(target / "build" / "tb", ignore_errors=True)
-        print(f"{row['id']} {result}", file=sys.stderr, flush=True)
+        print(f"{row['id']} {result} (build {built - start:.0f} s, test {time.monotonic() - built:.0f} s)",
+              file=sys.stderr, flush=True)
         return result
 
     # Baseline runs go on while the mutants build.
@@ -516,9 +544,18 @@ def main():
     drawing.add_argument("files", nargs="+")
     running = commands.add_parser("run", help="apply every mutant to a copy and run its test")
     running.add_argument("--jobs", type=int, default=0, help="mutants run at once")
+    running.add_argument("--cores", type=int, default=0, help="cores to use (JOBS, else all)")
     running.add_argument("--only", nargs="*", help="mutant ids to run")
+    reusing = commands.add_parser("reuse", help="take unchanged objects from a baseline build")
+    reusing.add_argument("baseline")
+    reusing.add_argument("target")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        draw(args)
+    elif args.command == "run":
+        run(args)
+    else:
+        reuse(args.baseline, args.target)
 
 
 if __name__ == "__main__":
