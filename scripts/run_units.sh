@@ -14,7 +14,7 @@ mkdir -p "$build_dir"
 run_unit() {
   local tb=$1 size=$2 seeds=$3 defines="" status=0
   [[ $size == small ]] && defines="+define+TIC_SMALL"
-  local obj="$build_dir/${tb}_$size"
+  local obj="$build_dir/${tb}_$size" start=$SECONDS
   if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
     -j 2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1" $defines --top-module "$tb" \
@@ -23,16 +23,18 @@ run_unit() {
     echo "FAIL $tb $size (build, see $obj.build.log)"
     return 1
   fi
+  local built=$((SECONDS - start))
   for seed in $seeds; do
     local log="$obj.$seed.log"
+    start=$SECONDS
     timeout 1200 "$obj/V$tb" "+seed=$seed" "+SEED=$seed" "+verilator+seed+$((seed + 1))" > "$log" 2>&1
     local rc=$?
     if ((rc != 0)) || grep -qE '^\s*(%Error|%Fatal|ERROR|FATAL)|Assertion failed' "$log" ||
       ! grep -qE '(PASS|PASSED|cycles checked)\s*$|PASS [0-9]+ cycles checked' "$log"; then
-      echo "FAIL $tb $size seed $seed (see $log)"
+      echo "FAIL $tb $size seed $seed (see $log, build $built s, run $((SECONDS - start)) s)"
       status=1
     else
-      echo "PASS $tb $size seed $seed"
+      echo "PASS $tb $size seed $seed (build $built s, run $((SECONDS - start)) s)"
     fi
   done
   return $status
