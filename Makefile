@@ -25,11 +25,23 @@ TB_SRCS = $(TB_PKGS) $(filter-out $(TB_PKGS),$(sort $(wildcard $(TB_DIR)/*.sv)))
 TESTS ?= dv/tests.list
 THEORY ?= dv/python/tic_theory.py
 
+# Verilator writes the C++ and the compile runs as a sub-make, so that builds started together share
+# the job slots of one make -j. OUTPUT_GROUPS sets how many compile units the small files are gathered
+# into, and OUTPUT_SPLIT cuts the large build's model files, up to 3.5 MB at the default 20000, to
+# about 1.6 MB, so that no one compile holds up the build.
+OUTPUT_GROUPS ?= 8
+OUTPUT_SPLIT ?= 8000
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+TB_COMPILE = +$(MAKE) --no-print-directory $(PARALLEL) -C $(1) -f V$(TB_TOP).mk $(SIM_OPT) >> $(1)/build.log 2>&1 \
+	|| { cat $(1)/build.log; echo "$(2) failed"; exit 1; }
+
 # Mutant builds compile with -O0, which builds four times faster and runs the short tests they need
 # in about as much time as it saves.
 SIM_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1
-VERILATOR_SIM = verilator --binary --timing --assert --x-assign unique --x-initial unique \
-	--timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "$(SIM_OPT)"
+VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps -j $(JOBS)
+VERILATOR_SIM = verilator --binary $(VERILATOR_FLAGS) -MAKEFLAGS "$(SIM_OPT)"
+VERILATOR_GEN = verilator --cc --exe --main $(VERILATOR_FLAGS) --output-groups $(OUTPUT_GROUPS) \
+	--output-split $(OUTPUT_SPLIT) --output-split-cfuncs $(OUTPUT_SPLIT)
 # A unique case keeps its default arm, so that an unexpected select value still has a defined
 # result in synthesis and in four-state simulation.
 SLANG_WARNINGS := -Wextra -Wunassigned-variable -Wundriven-port -Wno-case-redundant-default -Werror
@@ -37,40 +49,57 @@ YOSYS := TMPDIR=/tmp yosys -q
 
 FORMAT_SRCS = $(sort $(wildcard rtl/*.sv rtl/*.svh $(TB_DIR)/*.sv $(TB_DIR)/*.svh))
 
-CI_TARGETS := pnr-report-check lint elab test unit coverage formal mutants
+# CONTINUOUS INTEGRATION
+# The targets run in lanes side by side. A lane is a comma-separated list of targets that run one
+# after another, each with CI_JOBS jobs. Every target runs even after a failure, so one run reports
+# all of them. A target's output is printed when it ends, with its result and time. The compiled
+# objects of a target are deleted when it ends, because the simulators of all targets together fill
+# several GB.
+CI_LANES ?= test mutants unit,coverage,lint formal,elab,pnr-report-check
+CI_JOBS ?= $(JOBS)
+comma := ,
+empty :=
+space := $(empty) $(empty)
+CI_TARGETS = $(subst $(comma),$(space),$(CI_LANES))
+TIDY_test := $(BUILD)/tb
+TIDY_coverage := $(BUILD)/coverage
+TIDY_unit := $(BUILD)/unit
+TIDY_formal := $(BUILD)/formal
+TIDY_mutants := $(BUILD)/mutants
 
 .PHONY: ci tidy-objects lint elab test unit theory theory-quick fir format format-check mutants formal synth pnr \
 	pnr-report-check gls clean $(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) $(addprefix tb-,$(BUILDS)) $(addprefix tb-macros-,$(BUILDS))
 
-# CONTINUOUS INTEGRATION
-# Elaboration of the large build takes several minutes on one core, so it runs beside the others.
-# Every target runs even after a failure, so one run reports all of them. The compiled objects of a
-# target are deleted when it ends, because the simulators of all targets together fill several GB.
 ci:
-	@mkdir -p $(BUILD); failed=""; \
-	start=$$(date +%s); \
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*; start=$$(date +%s); \
 	df -h $(BUILD) | tail -n 1 | awk '{ print "disk free at start: " $$4 }'; \
-	( $(MAKE) --no-print-directory elab > $(BUILD)/elab.out 2>&1; echo $$? > $(BUILD)/elab.rc ) & \
-	elab_pid=$$!; \
-	for target in $(filter-out elab,$(CI_TARGETS)); do \
-	  target_start=$$(date +%s); \
-	  echo "=== make $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; failed="$$failed $$target"; fi; \
-	  echo "=== make $$target $$result in $$(( $$(date +%s) - target_start )) s"; \
-	  $(MAKE) --no-print-directory tidy-objects; \
+	for lane in $(CI_LANES); do \
+	  for target in $${lane//,/ }; do \
+	    target_start=$$(date +%s); out=$(BUILD)/ci/$$target.out; echo "=== make $$target started"; \
+	    if { TIMEFORMAT=%0U+%0S; time $(MAKE) --no-print-directory $$target JOBS=$(CI_JOBS) > $$out 2>&1; } \
+	      2> $$out.cpu; then result=passed; else result=FAILED; echo $$target >> $(BUILD)/ci/failed; fi; \
+	    echo "=== make $$target $$result in $$(( $$(date +%s) - target_start )) s" \
+	      "(cpu $$(( $$(tail -n 1 $$out.cpu) )) s)" >> $$out; \
+	    $(MAKE) --no-print-directory tidy-objects TIDY=$$target >> $$out 2>&1 || true; \
+	    flock $(BUILD)/ci/print.lock sh -c "echo '=== make $$target'; cat $$out"; \
+	  done & \
 	done; \
-	wait $$elab_pid; \
-	echo "=== make elab"; cat $(BUILD)/elab.out; \
-	if [ "$$(cat $(BUILD)/elab.rc 2>/dev/null)" = 0 ]; then result=passed; else result=FAILED; failed="$$failed elab"; fi; \
-	echo "=== make elab $$result, all targets in $$(( $$(date +%s) - start )) s"; \
-	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
+	wait; \
+	cpu=0; for file in $(BUILD)/ci/*.cpu; do cpu=$$(( cpu + $$(tail -n 1 $$file) )); done; \
+	echo "=== all targets in $$(( $$(date +%s) - start )) s (cpu $$cpu s)"; \
+	for target in $(CI_TARGETS); do grep -h "^=== make $$target " $(BUILD)/ci/$$target.out; done; \
+	if [ -s $(BUILD)/ci/failed ]; then echo "ci failed:" $$(cat $(BUILD)/ci/failed); exit 1; fi; \
 	echo "ci passed"
 
+# Objects of one target (TIDY), or of the whole build folder
+TIDY_DIR = $(if $(TIDY),$(TIDY_$(TIDY)),$(BUILD))
+
 tidy-objects:
-	@find $(BUILD) -path $(BUILD)/venv -prune -o -type f \
-	  \( -name '*.o' -o -name '*.a' -o -name '*.d' -o -name '*.cpp' -o -name '*.h' \) -print0 \
-	  | xargs -0 -r rm -f
+	@if [ -n "$(TIDY_DIR)" ] && [ -d "$(TIDY_DIR)" ]; then \
+	  find $(TIDY_DIR) -path $(BUILD)/venv -prune -o -type f \( -name '*.o' -o -name '*.a' -o -name '*.d' \
+	    -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' \) -print0 | xargs -0 -r rm -f; \
+	fi
 	@df -h $(BUILD) | tail -n 1 | awk '{ print "disk free: " $$4 }'
 
 # LINT
@@ -97,14 +126,16 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # replace by behavioral arrays.
 MACRO_RUN := cal_experiment1 1
 
-test: theory-quick $(addprefix tb-,$(BUILDS)) tb-macros-small
+# The three builds and the theory check share the job slots.
+test:
+	@$(MAKE) --no-print-directory $(PARALLEL) theory-quick $(addprefix tb-,$(BUILDS)) tb-macros-small
 	@status=0; \
 	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh $(TESTS) || status=1; \
 	BUILD=$(BUILD) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh --one macros-small $(MACRO_RUN) || status=1; \
 	exit $$status
 
 theory-quick:
-	$(PYTHON) $(THEORY) --quick
+	$(PYTHON) $(THEORY) --quick --workers $(JOBS)
 
 # Unit testbenches of the hardest units, both builds
 unit:
@@ -115,19 +146,23 @@ theory:
 
 $(addprefix tb-,$(BUILDS)): tb-%:
 	@mkdir -p $(BUILD)/tb/$*
-	$(VERILATOR_SIM) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/$* \
+	$(VERILATOR_GEN) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/$* \
 	  $(LINT_WAIVERS) $(TB_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/$*/build.log; echo "testbench build $* failed"; exit 1; }
+	$(if $(REUSE_FROM),$(PYTHON) scripts/mutants.py reuse $(REUSE_FROM) $(BUILD)/tb/$* >> $(BUILD)/tb/$*/build.log)
+	$(call TB_COMPILE,$(BUILD)/tb/$*,testbench build $*)
 
 # The macro builds sit where scripts/run_tests.sh looks for a build named macros-small or
-# macros-large.
+# macros-large. They run one short test, so they compile without optimization.
+$(addprefix tb-macros-,$(BUILDS)): SIM_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(addprefix tb-macros-,$(BUILDS)): tb-macros-%:
 	@mkdir -p $(BUILD)/tb/macros-$*
-	$(VERILATOR_SIM) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/macros-$* \
+	$(VERILATOR_GEN) --top-module $(TB_TOP) --Mdir $(BUILD)/tb/macros-$* \
 	  $(LINT_WAIVERS) $(TB_WAIVERS) $(MACROS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/tb/macros-$*/build.log 2>&1 \
 	  || { cat $(BUILD)/tb/macros-$*/build.log; echo "testbench build macros-$* failed"; exit 1; }
+	$(call TB_COMPILE,$(BUILD)/tb/macros-$*,testbench build macros-$*)
 
 # LONG RMSE RUNS
 # Outside CI. Each skew RMSE test runs RMSE_FRAMES frames and prints, per group, its figures at 2^17
@@ -142,15 +177,39 @@ RMSE_ARGS ?=
 
 .PHONY: rmse-long
 
-rmse-long: tb-small tb-large
-	@for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
-	  echo "$${run/:/ } $$seed $(strip +FRAMES=$(RMSE_FRAMES) $(RMSE_ARGS))"; done; done \
-	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
-	@status=0; for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
-	  log=$(BUILD)/test/$${run/:/_}_$$seed.log; \
+rmse-long:
+	@$(MAKE) --no-print-directory $(PARALLEL) tb-small tb-large
+	@mkdir -p $(BUILD)/rmse; list=$(BUILD)/rmse/rmse-long.list; \
+	for run in $(RMSE_RUNS); do for seed in $(RMSE_SEEDS); do \
+	  echo "$${run/:/ } $$seed $(strip +FRAMES=$(RMSE_FRAMES) $(RMSE_ARGS))"; done; done > $$list; \
+	BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=0 scripts/run_tests.sh $$list || true; \
+	status=0; while read -r line; do \
+	  log=$(BUILD)/test/$$(scripts/run_tests.sh --name $$line).log; \
 	  grep -h "SUMMARY rmse" $$log || { echo "no RMSE summary in $$log"; status=1; }; \
 	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
-	done; done; exit $$status
+	done < $$list; exit $$status
+
+# REGRESSION
+# Outside CI. The calibration runs of the CI list and every line of REGRESS_LIST (the remaining spur
+# seeds, the RMSE seeds and the long runs), on both builds. It prints every SUMMARY line, the misses
+# per build and mode, and a table of every run that failed or is known, and fails on a failed run
+# that is not marked known.
+REGRESS_LIST ?= dv/regress.list
+REGRESS_TESTS := cal_spurs_single cal_spurs_dual cal_rmse_single cal_rmse_dual cal_corners_single \
+	cal_corners_dual cal_switch_back cal_midway track_drift_single track_drift_dual
+REGRESS_TIMEOUT ?= 7200
+
+.PHONY: regress
+
+regress:
+	@$(MAKE) --no-print-directory $(PARALLEL) tb-small tb-large
+	@mkdir -p $(BUILD)/regress; calibration=$(BUILD)/regress/calibration.list; \
+	grep -E '^(known\s+)?\S+\s+($(subst $(space),|,$(REGRESS_TESTS)))\s' $(TESTS) > $$calibration \
+	  || { echo "no calibration runs in $(TESTS)"; exit 1; }; \
+	status=0; BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(REGRESS_TIMEOUT) RESULTS=regress \
+	  scripts/run_tests.sh $$calibration $(REGRESS_LIST) || status=1; \
+	$(PYTHON) scripts/regress_report.py --build $(BUILD) $(BUILD)/test/results_regress.txt || status=1; \
+	exit $$status
 
 # COVERAGE
 # Line and branch points of the RTL and the testbench's cover points, from a subset of the test list.
@@ -160,7 +219,8 @@ COVERAGE_MIN ?= 90
 
 .PHONY: coverage $(addprefix coverage-tb-,$(BUILDS))
 
-coverage: $(addprefix coverage-tb-,$(BUILDS))
+coverage:
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix coverage-tb-,$(BUILDS))
 	BUILD=$(BUILD)/coverage JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(PYTHON) scripts/coverage.py --tests $(TESTS) --minimum $(COVERAGE_MIN)
 
@@ -168,10 +228,11 @@ coverage: $(addprefix coverage-tb-,$(BUILDS))
 $(addprefix coverage-tb-,$(BUILDS)): SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(addprefix coverage-tb-,$(BUILDS)): coverage-tb-%:
 	@mkdir -p $(BUILD)/coverage/tb/$*
-	$(VERILATOR_SIM) --coverage-line --coverage-user --top-module $(TB_TOP) --Mdir $(BUILD)/coverage/tb/$* \
+	$(VERILATOR_GEN) --coverage-line --coverage-user --top-module $(TB_TOP) --Mdir $(BUILD)/coverage/tb/$* \
 	  $(LINT_WAIVERS) $(TB_WAIVERS) $(COVERAGE_WAIVERS) -f $(RTL_F_$*) +incdir+$(TB_DIR) $(TB_SRCS) \
 	  > $(BUILD)/coverage/tb/$*/build.log 2>&1 \
 	  || { cat $(BUILD)/coverage/tb/$*/build.log; echo "coverage testbench build $* failed"; exit 1; }
+	$(call TB_COMPILE,$(BUILD)/coverage/tb/$*,coverage testbench build $*)
 
 # GENERATED COEFFICIENT TABLE
 fir:
@@ -179,7 +240,7 @@ fir:
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --cores $(JOBS)
 
 # FORMAL
 # Each proof runs in its own folder, and every proof runs even after another fails. sby exits

@@ -2,8 +2,9 @@
 Known issues
 ============
 
-One line per open issue, with its reason. Runs of ``dv/tests.list`` that start with ``known`` are the
-failing cases listed here. ``make test`` runs and reports them without failing.
+One line per open issue, with its reason. Runs of ``dv/tests.list`` and ``dv/regress.list`` that start
+with ``known`` are the failing cases listed here. ``make test`` and ``make regress`` run and report them
+without failing.
 
 Targets missed
 ==============
@@ -82,6 +83,9 @@ Checks not yet in CI
   3,200 per seed). The landing proofs land one fixed pair and load zeros, so the held-pair arithmetic is
   checked in simulation only, and they read tic_ctx and tic_trim without their own assertions, which
   read_slang refuses.
+- CI runs spur seeds 1, 10, 15 and 20 of each build and mode and RMSE seed 1. The other 16 spur seeds,
+  RMSE seeds 2 to 6 and the RMSE runs over 2^20 frames run only in ``make regress``
+  (``dv/regress.list``), so the spur misses above are re-measured there.
 - ``make pnr`` and ``make gls`` run outside CI. CI only checks that the layout report script rejects a
   report with a missing section (``make pnr-report-check``).
 

@@ -83,15 +83,22 @@ The blind-calibration targets are not all met yet: see Measured results and `doc
 
 ## Build and test
 
-The test command is `make ci`. It runs `pnr-report-check`, `lint`, `test`, `unit`, `coverage`, `formal` and `mutants`, with
-`elab` beside them, prints each result with its time, and fails if any of them fails. `.ci/run` installs what a clean machine
-lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs `make ci`.
+The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `lint`, `formal`, `elab` and
+`pnr-report-check` in four lanes side by side (`CI_LANES`), prints each result with its time, and fails if any of them fails.
+`.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
+`make ci`.
+
+CI runs every line of `dv/tests.list`: every functional test, seeds 1, 10, 15 and 20 of the spur tests in each build and
+mode, and the few seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with `dv/regress.list`, which
+holds the other 16 spur seeds per build and mode, the RMSE seeds 2 to 6 and the RMSE runs over 2^20 frames. It prints every
+SUMMARY line and a table of the runs that failed or are known, and fails on a failed run that is not marked known. It is not
+part of CI.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both builds, with and without the ASAP7 RAM macros. Any warning fails. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
 | `elab` | Yosys (read_slang) reads each build and fails on an undriven net, a latch, a combinational loop or conflicting drivers. |
-| `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model, and one calibration run on a testbench built with the RAM and register file macro models. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Logs are in `build/test/`. |
+| `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model, and one calibration run on a testbench built with the RAM and register file macro models. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Each run's log and output folder in `build/test/` are named by its whole line, plusargs included, and a list in which two lines would share a name is refused before anything runs. |
 | `unit` | The unit testbenches of `dv/tb/unit` (MSD bank, qualification, offset and gain loops, divider, square root, solver, tracker, trim, registers, capture) on the small build and one seed. `UNIT_SIZES="small large"` and `UNIT_SEEDS` widen the run. |
 | `coverage` | Builds both testbenches with line and branch coverage, runs a fixed subset of `dv/tests.list` (in `scripts/coverage.py`), merges the data and fails below 90% of the RTL's lines or branches or on a testbench cover point never hit. Arms that cannot be reached are marked `coverage_off` in the source with their reason. |
 | `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction), of the ring with `tic_ctx` and `tic_trim` (bounded, depth 24) and of the trim landing schedule on the same units (abc pdr, unbounded), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The proof of the landed pair values runs only with `FORMAL_PROOFS=tic_land_pair`. |
@@ -104,6 +111,7 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
 | `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
 | `rmse-long` | The skew RMSE tests for `RMSE_FRAMES` frames (2^20 by default), printing the frame count from which each group holds 0.002 Ts. Not part of CI. |
+| `regress` | The calibration regression described above, on both builds. Not part of CI. |
 
 The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/tic_small.f`).
 
