@@ -45,11 +45,13 @@ export -f run_unit
 tbs=${UNIT_TBS:-$(cd dv/tb/unit && ls tic_*_tb.sv | sed 's/\.sv$//')}
 [[ -n $tbs ]] || { echo "no unit testbenches"; exit 1; }
 results="$build_dir/results.txt"
+
+# Each build compiles with two jobs, so half as many testbenches as jobs go at once.
 for tb in $tbs; do
   for size in $sizes; do
     echo "$tb $size"
   done
-done | xargs -P "$jobs" -L 1 bash -c 'run_unit "$1" "$2" "'"$seeds"'"' run_unit | tee "$results"
+done | xargs -P "$(((jobs + 1) / 2))" -L 1 bash -c 'run_unit "$1" "$2" "'"$seeds"'"' run_unit | tee "$results"
 failed=$(grep -c '^FAIL' "$results")
 echo "$(grep -c '^PASS' "$results") unit runs passed, $failed failed"
 ((failed == 0))
