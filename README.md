@@ -89,10 +89,10 @@ The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `l
 `make ci`.
 
 CI runs every line of `dv/tests.list`: every functional test, seeds 1, 10, 15 and 20 of the spur tests in each build and
-mode, and the few seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with `dv/regress.list`, which
-holds the other 16 spur seeds per build and mode, the RMSE seeds 2 to 6 and the RMSE runs over 2^20 frames. It prints every
-SUMMARY line and a table of the runs that failed or are known, and fails on a failed run that is not marked known. It is not
-part of CI.
+mode, and the few seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list`
+together with `dv/regress.list`, which holds the other 16 spur seeds per build and mode, the RMSE seeds 2 to 6 and the RMSE
+runs over 2^20 frames. It prints every SUMMARY line and a table of the runs that failed or are known, and fails on a failed
+run that is not marked known. It is not part of CI.
 
 | Target | What it does |
 |---|---|
