@@ -240,7 +240,7 @@ fir:
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run --cores $(JOBS)
+	BUILD=$(BUILD) $(PYTHON) scripts/mutants.py run --cores $(JOBS)
 
 # FORMAL
 # Each proof runs in its own folder, and every proof runs even after another fails. sby exits

@@ -494,12 +494,12 @@ def run(args):
             return "baseline fails"
         if not build(target, build_name, 2, WORK / f"baseline_{build_name}"):
             return "does not build"
-        built = time.monotonic()
+        compiled = time.monotonic()
         if base[row["test"]].result() != "passed":
             return "baseline fails"
         result = {"failed": "killed", "passed": "survived"}[run_test(target, row["test"], tests)]
         shutil.rmtree(target / "build" / "tb", ignore_errors=True)
-        print(f"{row['id']} {result} (build {built - start:.0f} s, test {time.monotonic() - built:.0f} s)",
+        print(f"{row['id']} {result} (build {compiled - start:.0f} s, test {time.monotonic() - compiled:.0f} s)",
               file=sys.stderr, flush=True)
         return result
 
