@@ -14,7 +14,7 @@ mkdir -p "$build_dir"
 run_unit() {
   local tb=$1 size=$2 seeds=$3 defines="" status=0
   [[ $size == small ]] && defines="+define+TIC_SMALL"
-  local obj="$build_dir/${tb}_$size"
+  local obj="$build_dir/${tb}_$size" start=$SECONDS
   if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
     -j 2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1" $defines --top-module "$tb" \
@@ -23,16 +23,18 @@ run_unit() {
     echo "FAIL $tb $size (build, see $obj.build.log)"
     return 1
   fi
+  local built=$((SECONDS - start))
   for seed in $seeds; do
     local log="$obj.$seed.log"
+    start=$SECONDS
     timeout 1200 "$obj/V$tb" "+seed=$seed" "+SEED=$seed" "+verilator+seed+$((seed + 1))" > "$log" 2>&1
     local rc=$?
     if ((rc != 0)) || grep -qE '^\s*(%Error|%Fatal|ERROR|FATAL)|Assertion failed' "$log" ||
       ! grep -qE '(PASS|PASSED|cycles checked)\s*$|PASS [0-9]+ cycles checked' "$log"; then
-      echo "FAIL $tb $size seed $seed (see $log)"
+      echo "FAIL $tb $size seed $seed (see $log, build $built s, run $((SECONDS - start)) s)"
       status=1
     else
-      echo "PASS $tb $size seed $seed"
+      echo "PASS $tb $size seed $seed (build $built s, run $((SECONDS - start)) s)"
     fi
   done
   return $status
@@ -43,11 +45,13 @@ export -f run_unit
 tbs=${UNIT_TBS:-$(cd dv/tb/unit && ls tic_*_tb.sv | sed 's/\.sv$//')}
 [[ -n $tbs ]] || { echo "no unit testbenches"; exit 1; }
 results="$build_dir/results.txt"
+
+# Each build compiles with two jobs, so half as many testbenches as jobs go at once.
 for tb in $tbs; do
   for size in $sizes; do
     echo "$tb $size"
   done
-done | xargs -P "$jobs" -L 1 bash -c 'run_unit "$1" "$2" "'"$seeds"'"' run_unit | tee "$results"
+done | xargs -P "$(((jobs + 1) / 2))" -L 1 bash -c 'run_unit "$1" "$2" "'"$seeds"'"' run_unit | tee "$results"
 failed=$(grep -c '^FAIL' "$results")
 echo "$(grep -c '^PASS' "$results") unit runs passed, $failed failed"
 ((failed == 0))
