@@ -272,6 +272,51 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	grep -q "^worst slack max" $$dir/report.txt || { echo "report of $* lacks the worst slack"; exit 1; }; \
 	echo "=== synth $* $(TOP): $$dir/report.txt"; cat $$dir/report.txt
 
+# ASSEMBLED TOPS
+# A whole build does not finish hierarchical synthesis in hours, so each unit of tic_top is
+# synthesized alone (make synth-<build> TOP=<unit>) and the top is assembled from their netlists. The
+# top itself is synthesized with every unit as a black box, and OpenSTA times it with the unit
+# netlists read beside it, so every path between units is timed against the top's own ports. A unit
+# netlist older than any RTL file is synthesized again. OpenSTA reads no parameter values on an
+# instance, so the local parameters that yosys lists on the black-box instances are removed. The
+# units take no parameters, so nothing is lost.
+ASSEMBLED_UNITS := tic_rst_sync tic_ingest tic_offgain tic_fdcorr tic_out tic_msd tic_qual tic_calseq \
+	tic_ctx tic_trim tic_csr
+ASSEMBLED_DIR = $(BUILD)/synth/$*/assembled
+unit_results = $(BUILD)/synth/$(1)/$(2)/results/asap7/$(2)_$(1)/base
+
+.PHONY: $(addprefix synth-assembled-,$(BUILDS))
+
+$(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
+	@for unit in $(ASSEMBLED_UNITS); do \
+	  netlist=$(call unit_results,$*,$$unit)/1_2_yosys.v; \
+	  if [ ! -f $$netlist ] || [ -n "$$(find rtl -newer $$netlist -name '*.sv' -print -quit)" ]; then \
+	    $(MAKE) --no-print-directory synth-$* TOP=$$unit > /dev/null \
+	      || { echo "synthesis of $$unit failed, see $(BUILD)/synth/$*/$$unit"; exit 1; }; \
+	  fi; \
+	done
+	@mkdir -p $(ASSEMBLED_DIR)
+	$(SYNTH_FLOW) SYNTH_HIERARCHICAL=0 WORK_HOME=$(abspath $(ASSEMBLED_DIR)/top) TIC_TOP=$(TOP) \
+	  TIC_NAME=$(TOP)_$* SYNTH_BLACKBOXES="$(ASSEMBLED_UNITS)" \
+	  $(abspath $(ASSEMBLED_DIR))/top/results/asap7/$(TOP)_$*/base/1_2_yosys.v > $(ASSEMBLED_DIR)/top.log 2>&1 \
+	  || { tail -n 20 $(ASSEMBLED_DIR)/top.log; echo "synthesis of the $* top failed"; exit 1; }
+	@dir=$(ASSEMBLED_DIR); \
+	perl -0pe 's/^(  \S+) #\(\n.*?^  \) (\S+ \()$$/$$1 $$2/gms' \
+	  $$dir/top/results/asap7/$(TOP)_$*/base/1_2_yosys.v > $$dir/top.v; \
+	netlists="$$dir/top.v $(foreach unit,$(ASSEMBLED_UNITS),$(call unit_results,$*,$(unit))/1_2_yosys.v)"; \
+	twice=$$(sed -n 's/^module \(\S*\).*/\1/p' $$netlists | sort | uniq -d); \
+	[ -z "$$twice" ] || { echo "modules defined in two netlists: $$twice"; exit 1; }; \
+	TIC_ROOT=$(CURDIR) TIC_TOP=$(TOP) TIC_STA_REPORT=$$dir/sta.txt \
+	  TIC_NETLIST="$$netlists" \
+	  TIC_LIBS="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $$dir/sta.log 2>&1 \
+	  || { cat $$dir/sta.log; echo "timing of the assembled $* top failed"; exit 1; }; \
+	if grep -E "^(Error|\[ERROR)|^Warning[ 0-9]*:.*(unknown|not found|redefin)" $$dir/sta.log; then \
+	  echo "timing of the assembled $* top failed, see $$dir/sta.log"; exit 1; fi; \
+	$(PYTHON) scripts/synth_report.py --timing $$dir/sta.txt \
+	  $(foreach unit,$(ASSEMBLED_UNITS),--unit $(unit)=$(BUILD)/synth/$*/$(unit)/report.txt) | tee $$dir/report.txt
+
 # LAYOUT
 # The stock flow takes one unit of a build (TOP) from the synthesis settings through floorplan,
 # placement, clock tree and routing at the WC and BC corners, and pnr_report.py reads its reports.

@@ -5,7 +5,10 @@ set report $::env(TIC_STA_REPORT)
 foreach lib $::env(TIC_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(TIC_NETLIST)
+# An assembled top lists its own netlist and those of its units.
+foreach netlist $::env(TIC_NETLIST) {
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(TIC_ROOT)/syn/constraints.sdc
 

@@ -100,6 +100,7 @@ lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
 | `format`, `format-check` | Verible formatting of `rtl/` and `dv/tb/`. |
 | `synth` | The stock OpenROAD flow's synthesis of each build (slang front end, RAM macros), hierarchical by default so that every lane module is mapped once, then OpenSTA on the assembled netlist at the slow corner, data pins only, with failing endpoints grouped by unit and an area table by unit. `TOP=<unit>` synthesizes one unit, `SYNTH_HIERARCHICAL=0` the flat netlist. Not part of CI. |
+| `synth-assembled-<build>` | Each unit of `tic_top` synthesized alone as `synth` with `TOP=<unit>` does (again where its netlist is older than the RTL), the top synthesized with the units as black boxes, then OpenSTA on the top with the unit netlists beside it at the slow corner, data pins only. `scripts/synth_report.py` prints the area of every unit, the build total, the worst and total negative slack and the failing endpoints by start and end unit, and fails on a missing section, an unparsed line or negative slack. Not part of CI. |
 | `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on the units of `PNR_UNITS` of the small build, and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
 | `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
 | `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
