@@ -40,6 +40,19 @@ We build two configurations from one source. The build is chosen by the define `
 The block has one clock, the 425 MHz frame clock ``clk_i``, and one asynchronous active-low reset
 ``rst_ni``. The APB port runs on ``clk_i``, so there is no clock-domain crossing.
 
+Every port of the block is timed with a fifth of the period (470 ps) outside the block on both sides.
+Each unit is also synthesized alone under the same port budget, which does not add up across a
+boundary between two units, so a path between units has one owner:
+
+- The path spends the budget of the receiving unit. The sending unit drives every port that another
+  unit reads from a register, with no more than 470 ps of logic and wire after the clock edge, which is
+  what the receiving unit's own timing assumes.
+- A port that needs more logic after its register spends the sending unit's budget. The receiving unit
+  must then take that port into a register with no logic in between.
+- The reset synchronizer's output is asynchronous and is not a data path.
+
+The assembled top (every unit netlist read beside the top) decides whether a path meets.
+
 Ports
 =====
 

@@ -40,23 +40,34 @@ Targets missed
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- Timing at 2.35 ns (``make synth``). Neither build finished hierarchical synthesis in this session: the
-  small build was stopped after 2.5 hours in its mapping, about ten modules short of timing, and the
-  large build after an hour in its first coarse pass, both on a machine shared with many other jobs. The
-  last whole-top figure is therefore the flat small build before the split-carry accumulators,
-  579,531 cells and a worst slack of -137.1 ps (the estimator accumulator loops). Units timed alone in
-  this session all meet, tic_msd and tic_offgain before the accumulator's two adders were written as
-  plain additions instead of one shared prefix tree: tic_out +1486.5 ps, tic_ingest +1410.0 ps, tic_csr +879.0 ps, tic_ctx
-  +899.8 ps, tic_trim +211.8 ps (small) and +139.8 ps (large), tic_msd +360.5 ps, tic_offgain
-  +444.3 ps, tic_og_loop +1286.8 ps (small) and +1218.5 ps (large), tic_calseq +119.3 ps
-  (``make synth-small TOP=<unit>``, ``make synth-large TOP=<unit>``). Inter-unit paths are not timed.
-  Mapped alone against a 1.0 ns clock the split-carry accumulator loop reaches 0.97 ns against 1.01 ns
-  before, so its margin in the flat top rests on the mapper, and each accumulator is kept as its own
-  module in synthesis for that reason.
-- Layout: only tic_out of the small build is laid out (``make pnr``). tic_ingest reached detailed
-  routing and was stopped, and the tops and the other units are not laid out. About 60,000 ASAP7 cells
-  take 18 GB to route, and the small top had 579,531 cells in its last synthesis, so neither top fits
-  this machine whole.
+- Timing of the whole builds at 2.35 ns (``make synth-assembled-small``, ``make synth-assembled-large``).
+  Each unit of tic_top is synthesized alone and the top is assembled from the unit netlists, so that
+  every path between units is timed. Neither assembled figure was available when this list was written,
+  because the unit runs took 1 to 62 minutes each on the shared machine (tic_calseq of both builds and
+  tic_msd, tic_trim and tic_ctx of the large build had not finished). Paths between units are therefore
+  still untimed. Every unit timed alone meets, on the RTL of commit a784474: tic_rst_sync +1763.9 ps,
+  tic_ingest +1410.0 (small) and +1376.6 ps (large), tic_offgain +1093.9 and +153.2 ps, tic_fdcorr
+  +685.3 and +680.9 ps, tic_out +1486.5 and +1395.1 ps, tic_msd +458.2 ps (small), tic_qual +371.9 and
+  +342.2 ps, tic_ctx +899.8 ps (small), tic_trim +211.8 ps (small), tic_csr +879.0 ps (small)
+  (``make synth-small TOP=<unit>``, ``make synth-large TOP=<unit>``). The unit constraints give every
+  port a fifth of the period outside the unit on both sides, which does not add up across a boundary,
+  so these figures do not bound the paths between units. The last whole-top figure is still the flat
+  small build on older RTL, 579,531 cells and a worst slack of -137.1 ps.
+- Ports that break the budget rule of the specification (Builds and clock), from the unit runs of the
+  small build on commit a784474: tic_trim drives ``auto_status_o`` 1112 ps after the clock edge, part of
+  it through logic from ``ctx_link_i``, tic_ctx drives ``ctx_next_o`` 529 ps after the edge and also
+  through logic from ``cmd_i``, tic_qual drives ``status_o`` 637 ps (880 ps in the large build),
+  tic_offgain drives ``snapshot_o`` 497 ps and tic_msd drives ``snapshot_o`` 473 ps after the edge.
+  Whether their receivers (tic_calseq, tic_csr and tic_trim) take these ports straight into registers
+  was not checked, so these are the paths between units most likely to fail in the assembled tops.
+- ABC's speed script stops on an internal assertion in tic_msd_sums of the large build (``make
+  synth-large TOP=tic_msd``, after 37 minutes), so a large build that holds tic_msd is mapped with the
+  flow's area script (``syn/config.mk``), and its timing is that of an area mapping.
+- Layout: only tic_out of the small build is laid out (``make pnr``). tic_trim of the small build
+  (30,302 cells, ``make pnr PNR_UNITS=tic_trim``) was still in global routing after 100 minutes on the
+  shared machine when this list was written, and tic_ingest, which reached detailed routing before, was
+  not run again. The tops are not laid out: their units add up to more than 500,000 cells in the small
+  build, and about 60,000 ASAP7 cells take 18 GB to route, so neither top fits this machine whole.
 
 Failing tests
 =============

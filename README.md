@@ -125,7 +125,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00058 Ts at TRACK_FLOOR 7, -80.9 dBc; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured (hierarchical synthesis of neither build finished); every unit timed alone meets, worst tic_trim large +139.8 ps; last whole-top figure -137.1 ps (small, flat, before the split-carry accumulators) | `make synth-small TOP=<unit>`, `make synth` (known issue) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured: the assembled tops had not finished (known issue); every unit timed alone meets on commit a784474, worst tic_offgain large +153.2 ps and tic_trim small +211.8 ps, with tic_calseq of both builds and four large units not finished | `make synth-assembled-small`, `make synth-assembled-large`, `make synth-<build> TOP=<unit>` (known issue) |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
@@ -137,25 +137,37 @@ build has run.
 
 ## Area
 
-Unit figures of the small build from `make synth-small TOP=<unit>` (ASAP7, before placement). The
-estimators dominate: tic_msd alone held 175,160 cells and 15,078 flip-flops before its delay line moved
-into register files, because it keeps three 48-bit accumulators with a live and a committed copy for
-every lane. The whole builds and the large build's units were not synthesized in full (known issue).
+Unit figures of both builds, each unit synthesized alone with its lanes kept as one module
+(`make synth-small TOP=<unit>`, `make synth-large TOP=<unit>`, the unit runs of
+`make synth-assembled-<build>`), ASAP7 slow corner, before placement, on the RTL of commit a784474.
+Macros are RAM macros and register files. The sample path and the estimators dominate: tic_msd,
+tic_offgain and tic_fdcorr hold three quarters of the small build's area, because every lane keeps
+wide accumulators with a live and a committed copy, and every lane of the corrector has its own
+derivative FIRs and products. A unit marked not finished had not finished synthesis when this table
+was written, so the totals leave it out.
 
-| Unit | Cells | Area (um^2) | Flip-flops | Macros |
-|---|---|---|---|---|
-| tic_out | 1,298 | 1,898 | 171 | 2 RAM |
-| tic_ingest | 4,732 | 635 | 744 | 0 |
-| tic_csr | 19,374 | 2,656 | 3,186 | 0 |
-| tic_ctx | 23,772 | 3,120 | 3,485 | 0 |
-| tic_trim | 30,302 | 3,769 | 2,247 | 0 |
-| tic_qual | 35,156 | 4,655 | 3,291 | 0 |
-| tic_msd, before the register file delay | 175,160 | 23,121 | 15,078 | 0 |
+| Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Large cells | Large area (um^2) | Large flip-flops | Large macros |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|
+| tic_msd | 194,954 | 24,796 | 12,051 | 2 | not finished | not finished | not finished | not finished |
+| tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 365,695 | 47,611 | 22,408 | 0 |
+| tic_offgain | 123,987 | 15,877 | 9,519 | 0 | 357,429 | 45,364 | 27,601 | 0 |
+| tic_qual | 35,363 | 4,700 | 3,291 | 0 | 47,941 | 6,619 | 5,627 | 0 |
+| tic_calseq | not finished | not finished | not finished | not finished | not finished | not finished | not finished | not finished |
+| tic_trim | 30,302 | 3,769 | 2,247 | 0 | not finished | not finished | not finished | not finished |
+| tic_ctx | 23,772 | 3,120 | 3,485 | 0 | not finished | not finished | not finished | not finished |
+| tic_csr | 19,374 | 2,656 | 3,186 | 0 | 73,141 | 9,353 | 10,160 | 0 |
+| tic_ingest | 4,732 | 635 | 744 | 0 | 36,725 | 4,226 | 2,968 | 0 |
+| tic_out | 1,298 | 1,898 | 171 | 2 | 4,356 | 6,407 | 579 | 3 |
+| tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
+| total of the finished units | 525,807 | 69,421 | 40,352 | 4 | 885,292 | 119,581 | 69,345 | 3 |
+
+The figures that this section gave before (tic_msd at 175,160 cells before its delay line moved into
+register files, and the six small units) were measured on older RTL and are replaced by the table.
 
 The estimators take every slot 33 slots after the tap. The wide part of that delay (every lane's
-16-bit output for 29 slots) is a ring in 64 x 64 register files. Synthesized alone, it falls from
-3,712 flip-flops (1,362 um^2) to 5 flip-flops and 2 macros (462 um^2) in the small build, and from
-14,848 flip-flops (5,449 um^2) to 5 and 8 macros (1,838 um^2) in the large build. The other large
+16-bit output for 29 slots) is a ring in 64 x 64 register files. Synthesized alone on older RTL, it
+falls from 3,712 flip-flops (1,362 um^2) to 5 flip-flops and 2 macros (462 um^2) in the small build,
+and from 14,848 flip-flops (5,449 um^2) to 5 and 8 macros (1,838 um^2) in the large build. The other large
 arrays stay in flip-flops because they are read or written whole in one cycle: the working sets, banks
 and staging set of tic_ctx (3,360 bits small, 13,440 large), the committed estimator copies, which
 commit and restore every lane between two slots (1,920 and 7,680 bits), the trim contexts, whose codes
