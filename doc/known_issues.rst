@@ -44,8 +44,11 @@ Targets missed
   Each unit of tic_top is synthesized alone and the top is assembled from the unit netlists, so that
   every path between units is timed. Neither assembled figure was available when this list was written,
   because the unit runs took 1 to 62 minutes each on the shared machine (tic_calseq of both builds and
-  tic_msd, tic_trim and tic_ctx of the large build had not finished). Paths between units are therefore
-  still untimed. Every unit timed alone meets, on the RTL of commit a784474: tic_rst_sync +1763.9 ps,
+  tic_msd, tic_trim and tic_ctx of the large build had not finished). The small top was timed once by
+  hand with the recipe's own steps and tic_calseq left as a black box: worst slack +390.8 ps (tic_ctx
+  mode copy to the tic_trim step registers), no failing endpoint, and 43 unconstrained endpoints (the
+  tic_ctx loop write registers that tic_calseq drives). Paths into and out of tic_calseq and every path
+  between units of the large build are therefore still untimed. Every unit timed alone meets, on the RTL of commit a784474: tic_rst_sync +1763.9 ps,
   tic_ingest +1410.0 (small) and +1376.6 ps (large), tic_offgain +1093.9 and +153.2 ps, tic_fdcorr
   +685.3 and +680.9 ps, tic_out +1486.5 and +1395.1 ps, tic_msd +458.2 ps (small), tic_qual +371.9 and
   +342.2 ps, tic_ctx +899.8 ps (small), tic_trim +211.8 ps (small), tic_csr +879.0 ps (small)
