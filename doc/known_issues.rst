@@ -67,8 +67,9 @@ Targets missed
   synth-large TOP=tic_msd``, after 37 minutes), so a large build that holds tic_msd is mapped with the
   flow's area script (``syn/config.mk``), and its timing is that of an area mapping.
 - Layout: only tic_out of the small build is laid out (``make pnr``). tic_trim of the small build
-  (30,302 cells, ``make pnr PNR_UNITS=tic_trim``) was still in global routing after 100 minutes on the
-  shared machine when this list was written, and tic_ingest, which reached detailed routing before, was
+  (30,302 cells, ``make pnr PNR_UNITS=tic_trim``) had finished clock tree synthesis (3,996 um^2 of cells,
+  42.2% utilization, under 1 GB of memory per step) and global routing after two hours on the shared
+  machine when this list was written, so its slack, DRC and power figures are not in, and tic_ingest, which reached detailed routing before, was
   not run again. The tops are not laid out: their units add up to more than 500,000 cells in the small
   build, and about 60,000 ASAP7 cells take 18 GB to route, so neither top fits this machine whole.
 
