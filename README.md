@@ -143,12 +143,13 @@ Unit figures of both builds, each unit synthesized alone with its lanes kept as 
 Macros are RAM macros and register files. The sample path and the estimators dominate: tic_msd,
 tic_offgain and tic_fdcorr hold three quarters of the small build's area, because every lane keeps
 wide accumulators with a live and a committed copy, and every lane of the corrector has its own
-derivative FIRs and products. A unit marked not finished had not finished synthesis when this table
+derivative FIRs and products. The large tic_msd comes from the flow's area mapping (known issue). A unit
+marked not finished had not finished synthesis when this table
 was written, so the totals leave it out.
 
 | Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Large cells | Large area (um^2) | Large flip-flops | Large macros |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|
-| tic_msd | 194,954 | 24,796 | 12,051 | 2 | not finished | not finished | not finished | not finished |
+| tic_msd | 194,954 | 24,796 | 12,051 | 2 | 1,141,403 | 128,586 | 39,447 | 8 |
 | tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 365,695 | 47,611 | 22,408 | 0 |
 | tic_offgain | 123,987 | 15,877 | 9,519 | 0 | 357,429 | 45,364 | 27,601 | 0 |
 | tic_qual | 35,363 | 4,700 | 3,291 | 0 | 47,941 | 6,619 | 5,627 | 0 |
@@ -159,7 +160,7 @@ was written, so the totals leave it out.
 | tic_ingest | 4,732 | 635 | 744 | 0 | 36,725 | 4,226 | 2,968 | 0 |
 | tic_out | 1,298 | 1,898 | 171 | 2 | 4,356 | 6,407 | 579 | 3 |
 | tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
-| total of the finished units | 525,807 | 69,421 | 40,352 | 4 | 885,292 | 119,581 | 69,345 | 3 |
+| total of the finished units | 525,807 | 69,421 | 40,352 | 4 | 2,026,695 | 248,167 | 108,792 | 11 |
 
 The figures that this section gave before (tic_msd at 175,160 cells before its delay line moved into
 register files, and the six small units) were measured on older RTL and are replaced by the table.
