@@ -44,7 +44,7 @@ Targets missed
   Each unit of tic_top is synthesized alone and the top is assembled from the unit netlists, so that
   every path between units is timed. Neither assembled figure was available when this list was written,
   because the unit runs took 1 to 62 minutes each on the shared machine (tic_calseq of both builds and
-  tic_msd, tic_trim and tic_ctx of the large build had not finished). The small top was timed once by
+  tic_trim and tic_ctx of the large build had not finished, and the large tic_msd was in its timing run). The small top was timed once by
   hand with the recipe's own steps and tic_calseq left as a black box: worst slack +390.8 ps (tic_ctx
   mode copy to the tic_trim step registers), no failing endpoint, and 43 unconstrained endpoints (the
   tic_ctx loop write registers that tic_calseq drives). Paths into and out of tic_calseq and every path
