@@ -44,7 +44,7 @@ Targets missed
   Each unit of tic_top is synthesized alone and the top is assembled from the unit netlists, so that
   every path between units is timed. Neither assembled figure was available when this list was written,
   because the unit runs took 1 to 62 minutes each on the shared machine (tic_calseq of both builds and
-  tic_trim and tic_ctx of the large build had not finished, and the large tic_msd was in its timing run). The small top was timed once by
+  tic_trim and tic_ctx of the large build had not finished). The small top was timed once by
   hand with the recipe's own steps and tic_calseq left as a black box: worst slack +390.8 ps (tic_ctx
   mode copy to the tic_trim step registers), no failing endpoint, and 43 unconstrained endpoints (the
   tic_ctx loop write registers that tic_calseq drives). Paths into and out of tic_calseq and every path
@@ -56,6 +56,12 @@ Targets missed
   port a fifth of the period outside the unit on both sides, which does not add up across a boundary,
   so these figures do not bound the paths between units. The last whole-top figure is still the flat
   small build on older RTL, 579,531 cells and a worst slack of -137.1 ps.
+- tic_msd of the large build misses alone at -377.9 ps, -963,458 ps over 3,552 endpoints, in the
+  flow's area mapping (``make synth-large TOP=tic_msd``, commit a784474, 76 minutes, 3.9 GB). Every
+  failing path starts at ``acc_flags_q`` of tic_msd_est and ends in the accumulator registers of the
+  lanes: one decode of the flags drives 288 to 297 loads through single buffers (1.1 ns on one net).
+  The fix, not made, is to decode the flags one slot earlier and hold a registered copy of the decoded
+  enables in every lane, which keeps the latency.
 - Ports that break the budget rule of the specification (Builds and clock), from the unit runs of the
   small build on commit a784474: tic_trim drives ``auto_status_o`` 1112 ps after the clock edge, part of
   it through logic from ``ctx_link_i``, tic_ctx drives ``ctx_next_o`` 529 ps after the edge and also

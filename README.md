@@ -125,7 +125,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00058 Ts at TRACK_FLOOR 7, -80.9 dBc; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured: the assembled tops had not finished (known issue), the small top without tic_calseq met at +390.8 ps; every unit timed alone meets on commit a784474, worst tic_offgain large +153.2 ps and tic_trim small +211.8 ps, with tic_calseq of both builds and four large units not finished | `make synth-assembled-small`, `make synth-assembled-large`, `make synth-<build> TOP=<unit>` (known issue) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured: the assembled tops had not finished (known issue), the small top without tic_calseq met at +390.8 ps; every unit timed alone meets on commit a784474 except tic_msd large at -377.9 ps (area mapping, known issue), worst of the rest tic_offgain large +153.2 ps and tic_trim small +211.8 ps, with tic_calseq of both builds and four large units not finished | `make synth-assembled-small`, `make synth-assembled-large`, `make synth-<build> TOP=<unit>` (known issue) |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
