@@ -1030,6 +1030,118 @@ def tracker_floor_section():
     print()
 
 
+# LOWEST FLOOR OF THE REGISTERS
+
+REGISTER_ONE = 4096  # TRACK_WEIGHT and TRACK_FILTER, 12 fraction bits
+REGISTER_LIMIT = 32767
+BEST_BETA_K = range(4, 21)
+BEST_WINDOW_LOG2 = range(8, 17)
+BEST_SCALES = tuple(2.0 ** (np.arange(-8, 3) / 2))  # of the filter that flattens the Gaussian modal gains
+BEST_GAIN_LIMIT = 2.0  # largest modal gain of any tone or the Gaussian input, as lag 1 has at TRACK_INIT 1
+BEST_FLOORS = (12, 7)  # TRACK_FLOOR, reset and proposed
+BEST_INIT = 1  # TRACK_INIT
+
+
+def register_values(values):
+    codes = np.round(np.asarray(values) * REGISTER_ONE).astype(int)
+    check(np.all(np.abs(codes) <= REGISTER_LIMIT), f"register value out of range: {codes}")
+    return codes
+
+
+def tracking_windows(window_log2):
+    """Windows before tracking (settling and the passes) and in total, for 2^17 frames of windows 2^w."""
+    pass_windows = max(1, (1 << LOOP_BLOCK_LOG2) >> window_log2) + 3
+    return LOOP_SETTLED + LOOP_PASSES * pass_windows, FRAMES >> window_log2
+
+
+def loop_rmse(gains, noise, start, init, floor, beta_k, window_log2, ways):
+    """Eq. (15) RMSE at 2^17 frames: the loop's noise (per-mode variances over 2^17 frames) and the error of the
+    last acquisition pass that the loop has not yet removed. None when the loop never updates."""
+    before, total = tracking_windows(window_log2)
+    windows = total - before
+    if windows <= 0 or windows << window_log2 < 1 << min(beta_k + 2, 17):
+        return None
+    history = loop_noise_variance(gains, init, floor, beta_k, windows, window_log2)
+    kept = mode_residual(gains, init, floor, beta_k, windows, window_log2)
+    per_window = noise * (FRAMES >> window_log2)
+    noise_part = 2.0 / (ways - 1) * (history[-1] * gains**2) @ per_window
+    start_part = 2.0 / (ways - 1) * (kept**2) @ start
+    return float(np.sqrt(noise_part + start_part)), float(np.sqrt(noise_part))
+
+
+def best_setting_section():
+    """Tone-safe weights of the six registers, the ring filter, BETA_K and EST_WINDOW with the lowest eq. (15) RMSE
+    of the tracker at 2^17 frames, against the reset setting."""
+    model = gaussian_model()
+    kappa = -model.slope(1.0) / model.msd()
+    print("Lowest floor of the registers: eq. (15) RMSE in Ts at 2^17 frames on Gaussian input flat to 0.2 fs.")
+    print("Floor of the estimator over all frames; tracker at TRACK_INIT 1 and TRACK_FLOOR 12 (and 7), from the")
+    print("loop's noise and the error of the last 2^13-frame pass that the loop has left (noise alone in brackets)")
+    for ways in WAYS:
+        lag1 = Variant("lag 1", [(1, 0)], [1.0], True)
+        _, _, lag1_spectra, lag1_skew, _ = analyse_variant(lag1, ways, model)
+        start = kappa**2 * mode_variances(lag1.weights, lag1_spectra, lag1_skew) * FRAMES / (1 << LOOP_BLOCK_LOG2)
+
+        searched = searched_variant("stencil lags 1-3 x 2, blind, tone-safe", 3, 2, True, ways, [model], True)
+        evaluate_variant(searched, ways, model)
+        weights = register_values(searched.weights)
+        best = Variant("best", searched.elements, weights / REGISTER_ONE, True)
+        evaluate_variant(best, ways, model)
+        check(best.stable, f"K = {ways}: rounded weights lose the tone constraint")
+        filter_taps = ring_taps(best, ways)
+
+        candidates = [("reset", lag1, np.array([1.0, 0.0, 0.0]), (1.0,)), ("best", best, filter_taps, BEST_SCALES)]
+        for label, variant, taps, scales in candidates:
+            if variant is lag1:
+                evaluate_variant(variant, ways, model)
+            _, _, spectra, skew, _ = analyse_variant(variant, ways, model)
+            noise = mode_variances(variant.weights, spectra, skew)
+            results = []
+            gains_of = {}
+            for scale in scales:
+                scaled = register_values(taps * scale) / REGISTER_ONE
+                gains = modal_loop_gains(variant, scaled, ways, model)
+                gains_of[",".join(str(value) for value in register_values(scaled))] = gains
+                tones = np.array([modal_loop_gains(variant, scaled, ways, InputModel(freq=freq)) for freq in TONES])
+                if max(gains.max(), tones.max()) > BEST_GAIN_LIMIT * 1.001:
+                    continue
+                for beta_k in (BEST_BETA_K if label == "best" else (12,)):
+                    for window_log2 in (BEST_WINDOW_LOG2 if label == "best" else (8,)):
+                        figures = [
+                            loop_rmse(gains, noise, start, BEST_INIT, floor, beta_k, window_log2, ways)
+                            for floor in BEST_FLOORS
+                        ]
+                        if figures[0] is None:
+                            continue
+                        results.append((figures[0][0], figures, scaled, beta_k, window_log2, tones.min(), tones.max()))
+            weight_text = ",".join(str(value) for value in register_values(variant.weights))
+            if len(weight_text.split(",")) == 1:
+                weight_text += ",0,0,0,0,0"
+            for index, floor in enumerate(BEST_FLOORS):
+                _, figures, scaled, beta_k, window_log2, low, high = min(results, key=lambda row: row[1][index][0])
+                filter_text = ",".join(str(value) for value in register_values(scaled))
+                gains = gains_of[filter_text]
+                print(
+                    f"  K = {ways:2d}, {label}, TRACK_FLOOR {floor}: floor {variant.theory[ways]:.5f}, "
+                    f"tracker {figures[index][0]:.5f} (noise {figures[index][1]:.5f}); +WEIGHTS={weight_text} "
+                    f"+FILTER={filter_text} +BETA_K={beta_k} +EST_W={window_log2}; modal gain Gaussian "
+                    f"{gains.min():.3f} to {gains.max():.3f}, tones {low:.3f} to {high:.3f}"
+                )
+                if label != "best":
+                    continue
+                lowest = {}
+                for row in sorted(results, key=lambda row: row[1][index][0]):
+                    lowest.setdefault((row[3], row[4]), row)
+                for window_log2 in BEST_WINDOW_LOG2[:2]:
+                    cells = [
+                        f"{beta_k}: {lowest[(beta_k, window_log2)][1][index][0]:.5f}"
+                        for beta_k in BEST_BETA_K
+                        if (beta_k, window_log2) in lowest
+                    ]
+                    print(f"    EST_W {window_log2}, best filter scale, BETA_K " + ", ".join(cells))
+    print()
+
+
 def odd_bin(freq, points=8192):
     return (int(np.floor(freq * points + 0.5)) | 1) / points
 
@@ -1284,9 +1396,14 @@ def main():
     parser.add_argument("--workers", type=int, default=min(8, os.cpu_count() or 1))
     parser.add_argument("--loop", action="store_true", help="the tracking loop sections only")
     parser.add_argument("--floor", action="store_true", help="the tracker floor section only")
+    parser.add_argument("--best", action="store_true", help="the lowest floor of the tracker registers only")
     args = parser.parse_args()
     start = time.time()
     try:
+        if args.best:
+            best_setting_section()
+            print(f"passed in {time.time() - start:.1f} s")
+            return 0
         if args.floor:
             tracker_floor_section()
             print(f"passed in {time.time() - start:.1f} s")
@@ -1307,6 +1424,7 @@ def main():
             verdict_section(fixed, searched, measured, recommended_name)
             loop_gain_section()
             tracker_floor_section()
+            best_setting_section()
             loop_tone_section(args.workers)
     except CheckError as error:
         print(f"FAILED: {error}", file=sys.stderr)
