@@ -7,11 +7,11 @@ Acquisition solves eq. (13) on a block of lag-1 MSDs and hands the result to the
 integrates a per-channel imbalance of MSDs measured after correction. These notes give the figures that
 fix the structure of the MSD bank and the tracker, and the reasons for it.
 
-The figures come from a double-precision NumPy model, ``dv/python/tic_theory.py``. ``make theory``
-runs it in full (about 4 minutes on 8 cores). ``make theory-quick``, which is part of ``make test``,
-runs it with ``--quick`` (a few seconds). Both modes reproduce Experiment 1 and check a short Monte
-Carlo run of eq. (13) against theory. The full mode adds the theory tables, the weight search and the
-Monte Carlo runs below. Every seed is fixed.
+The figures come from a double-precision NumPy model, ``dv/python/tic_theory.py``. ``make theory`` runs
+it in full (about 4 minutes on 8 cores, plus about 100 s on one core for the register search).
+``make theory-quick``, which is part of ``make test``, runs it with ``--quick`` (a few seconds). Both
+modes reproduce Experiment 1 and check a short Monte Carlo run of eq. (13) against theory. The full mode
+adds the theory tables, the weight search and the Monte Carlo runs below. Every seed is fixed.
 
 Experiment 1
 ------------
@@ -524,3 +524,120 @@ With the 0.2 fs Gaussian weights and the ring filter that the model prints for t
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
 2^17 frames), against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve
 (0.022 and 0.018 Ts), for the reason above. The RMSE tests keep the reset weights.
+
+Lowest floor of the registers
+-----------------------------
+
+``make theory`` also searches the tracker registers for the lowest RMSE at 2^17 frames
+(``tic_theory.py --best`` runs that section alone, in about 100 s). It keeps the six stencil weights
+under the tone constraint of the search above and rounds weights and filter to their 12 fraction bits.
+The ring filter is the one that flattens the Gaussian modal gains, scaled down until no spatial mode of
+any tone from 0.02 to 0.24 fs, or of the Gaussian input, has a modal gain above 2. That is the largest
+gain of lag 1, which TRACK_INIT 1 halves to 1 on the first update. BETA_K is scanned from 4 to 20 and
+EST_WINDOW from 8 to 16, with TRACK_INIT 1 and TRACK_FLOOR 12. The tracker figure adds the error of the
+last acquisition pass that the loop has not yet removed to the loop's noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - TRACK_WEIGHT
+     - TRACK_FILTER
+     - BETA_K
+     - Floor
+     - Tracker, theory
+     - Residual, block
+   * - 4
+     - 4096, -9703, 4890, 0, -2318, 2318
+     - 1036, -651, -770
+     - 7
+     - 0.0018
+     - 0.0022
+     - 0.0033
+   * - 8
+     - 4096, 3490, -2288, -652, 549, 13
+     - 2279, 203, 509
+     - 13
+     - 0.0023
+     - 0.0036
+     - 0.0039
+   * - 16
+     - 4096, 3477, -2198, -439, 425, -26
+     - 1803, -288, 312
+     - 13
+     - 0.0026
+     - 0.0041
+     - (0.0038, 0.0049)
+   * - 32
+     - 4096, 3558, -2222, -533, 453, -1
+     - 1919, -199, 394
+     - 13
+     - 0.0030
+     - 0.0049
+     - (0.0065)
+
+EST_WINDOW is 8 at every K, because longer windows leave fewer windows after settling and the passes. At
+K = 4 BETA_K changes the tracker figure by less than 1% from 4 to 9. At the reset setting the same
+figures are 0.0030, 0.0032, 0.0041 and 0.0058 Ts (floor) and 0.0040, 0.0043, 0.0054 and 0.0077 Ts
+(tracker), and the block's residual on the same RTL is 0.0050, 0.0055, (0.0056, 0.0068) and (0.0195) Ts.
+The residuals come from ``cal_rmse_dual`` (K = 4 and 16) and ``cal_rmse_single`` (K = 8 and 32) with
+``+WEIGHTS``, ``+FILTER``, ``+BETA_K`` and ``+EST_W`` set as in the table, run through
+``scripts/run_tests.sh --one``, as RMS values over the groups of seeds 1 to 6 (small build) and seed 1
+in brackets (large build). The best setting lowers the residual by a third at K = 4 and 8 and by a
+factor of three at K = 32, and still misses 0.002 Ts at every K.
+
+It does not hold the spur target. In ``cal_spurs_single`` and ``cal_spurs_dual`` with the same plusargs,
+the small build misses in single seeds 19 and 20 (-67.7 and -64.4 dBc, tones at 0.228 and 0.240 fs) and
+dual seeds 3, 10 and 20 (-69.8, -59.3 and -56.6 dBc), which all meet at the reset setting. The model
+shows why. The Gaussian modes are flat, but the slowest spatial mode of a tone keeps a modal gain of
+only 0.012 to 0.023 at K = 8 to 32 (0.022 at K = 8 near 0.24 fs, 0.024 at 0.09 fs), against 1.6 to 2.0
+for lag 1 in every mode. That mode converges up to 150 times slower than with the reset weights. The
+same weights also leave 0.0019 Ts of the 0.002 Ts ramp of ``track_drift_single`` 5 (K = 8) unfollowed at
+TRACK_FLOOR 7, and 0.0017 Ts in ``track_drift_single`` 1 of the large build. The reset weights therefore
+stay at lag 1, until the weight search constrains the modal gain of every tone mode after the filter,
+not only before it.
+
+Gain floor and drift
+--------------------
+
+TRACK_FLOOR sets the smallest loop gain, 2^-TRACK_FLOOR. It decides how fast the tracker follows a skew
+drift and how long it keeps averaging. Under a constant drift the tracker lags by the drift of about
+2^TRACK_FLOOR / g + 2^BETA_K / W + 2 windows, with g the modal gain (1.9 for lag 1 at the 0.09 fs tone
+of ``track_drift_single``). We measured floors of 7, 8 and 9 with the reset weights. The drift and spur
+figures at 12 are those of the known-issues list, and only its RMSE runs were repeated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TRACK_FLOOR
+     - Drift runs
+     - Worst lag (Ts)
+     - Spur runs met
+     - Residual, K = 4, 8, 16, 32 (Ts)
+   * - 7
+     - 5 of 5 pass
+     - 0.00050 to 0.00059
+     - 73 of 80
+     - 0.0070, 0.0068, (0.0095, 0.0037), (0.0263)
+   * - 8
+     - 0 of 5 pass
+     - 0.00090 to 0.00108
+     - not run in full
+     - (see below)
+   * - 12 (reset)
+     - known issue
+     - 0.0019
+     - 72 of 80
+     - 0.0050, 0.0055, (0.0056, 0.0068), (0.0195)
+
+The drift runs are ``track_drift_single`` 5, 1 and 2, ``track_drift_dual`` 1 (small build) and
+``track_drift_single`` 1 (large build), with ``+TRACK_FLOOR``. At 8 every run fails the test's own check
+that its lag bound stays below half the ramp, and the measured lag is already half the ramp. At 9 the
+lag is 0.0013 to 0.0015 Ts. A floor of 7 is therefore the largest that follows a 0.002 Ts ramp over 2^16
+frames. Its lag is 0.3 times the drift per 2^16 frames, so it keeps within 0.001 Ts for drifts of up to
+about 0.0034 Ts per 2^16 frames. At 12 the same lag allows only about 0.00012 Ts per 2^16 frames.
+
+The spur runs at 7 miss in small single seed 10 and in large single seeds 2 and 6 and dual seeds 2, 10,
+12 and 20, with the figures of the reset floor within 0.1 dB. Small dual seed 20 meets at 7 (-70.2 dBc,
+against -69.8 dBc at 12). A floor of 7 costs late averaging, so the residual of the RMSE runs rises by
+15% to 41% (theory 45%). The reset setting in the register table is 12.
