@@ -586,16 +586,19 @@ The residuals come from ``cal_rmse_dual`` (K = 4 and 16) and ``cal_rmse_single``
 in brackets (large build). The best setting lowers the residual by a third at K = 4 and 8 and by a
 factor of three at K = 32, and still misses 0.002 Ts at every K.
 
-It does not hold the spur target. In ``cal_spurs_single`` and ``cal_spurs_dual`` with the same plusargs,
-the small build misses in single seeds 19 and 20 (-67.7 and -64.4 dBc, tones at 0.228 and 0.240 fs) and
-dual seeds 3, 10 and 20 (-69.8, -59.3 and -56.6 dBc), which all meet at the reset setting. The model
-shows why. The Gaussian modes are flat, but the slowest spatial mode of a tone keeps a modal gain of
-only 0.012 to 0.023 at K = 8 to 32 (0.022 at K = 8 near 0.24 fs, 0.024 at 0.09 fs), against 1.6 to 2.0
-for lag 1 in every mode. That mode converges up to 150 times slower than with the reset weights. The
-same weights also leave 0.0019 Ts of the 0.002 Ts ramp of ``track_drift_single`` 5 (K = 8) unfollowed at
-TRACK_FLOOR 7, and 0.0017 Ts in ``track_drift_single`` 1 of the large build. The reset weights therefore
-stay at lag 1, until the weight search constrains the modal gain of every tone mode after the filter,
-not only before it.
+It does not hold the spur target. In ``cal_spurs_single`` and ``cal_spurs_dual`` with the same plusargs
+(seeds 1 to 20, both builds), 71 of 80 runs meet -70 dBc, against 72 at the reset setting. The large
+build gains: single seeds 2 and 6 and dual seeds 2 and 12, which miss at the reset setting, meet (worst
+single run -70.2 dBc). The small build loses single seeds 19 and 20 (-67.7 and -64.4 dBc, tones at 0.228
+and 0.240 fs) and dual seeds 3 and 10 (-69.8 and -59.3 dBc), and the large build loses dual seed 19
+(-67.4 dBc). Small single seed 10, small dual seed 20 (-56.6 dBc) and large dual seeds 10 and 20 miss
+with both settings. The model shows why the high tones suffer. The Gaussian modes are flat, but the
+slowest spatial mode of a tone keeps a modal gain of only 0.012 to 0.023 at K = 8 to 32 (0.022 at K = 8
+near 0.24 fs, 0.024 at 0.09 fs), against 1.6 to 2.0 for lag 1 in every mode. That mode converges up to
+150 times slower than with the reset weights. The same weights also leave 0.0019 Ts of the 0.002 Ts ramp
+of ``track_drift_single`` 5 (K = 8) unfollowed at TRACK_FLOOR 7, and 0.0017 Ts in ``track_drift_single``
+1 of the large build. The reset weights therefore stay at lag 1, until the weight search constrains the
+modal gain of every tone mode after the filter, not only before it.
 
 Gain floor and drift
 --------------------
@@ -603,41 +606,54 @@ Gain floor and drift
 TRACK_FLOOR sets the smallest loop gain, 2^-TRACK_FLOOR. It decides how fast the tracker follows a skew
 drift and how long it keeps averaging. Under a constant drift the tracker lags by the drift of about
 2^TRACK_FLOOR / g + 2^BETA_K / W + 2 windows, with g the modal gain (1.9 for lag 1 at the 0.09 fs tone
-of ``track_drift_single``). We measured floors of 7, 8 and 9 with the reset weights. The drift and spur
-figures at 12 are those of the known-issues list, and only its RMSE runs were repeated.
+of ``track_drift_single``). We measured floors of 7, 8 and 9 with the reset weights. The drift runs are
+``track_drift_single`` 5, 1 and 2 and ``track_drift_dual`` 1 of the small build and
+``track_drift_single`` 1 of the large build, which keep their own BETA_K of 11 and TRACK_INIT of 4. The
+drift and spur figures at 12 are those of the known-issues list, and only its RMSE runs were repeated.
 
 .. list-table::
    :header-rows: 1
 
    * - TRACK_FLOOR
-     - Drift runs
-     - Worst lag (Ts)
+     - Drift runs passed
+     - Drift left (Ts)
      - Spur runs met
      - Residual, K = 4, 8, 16, 32 (Ts)
+     - Tracker theory, K = 4, 8, 16, 32 (Ts)
    * - 7
-     - 5 of 5 pass
+     - 5 of 5
      - 0.00050 to 0.00059
      - 73 of 80
      - 0.0070, 0.0068, (0.0095, 0.0037), (0.0263)
+     - 0.0058, 0.0062, 0.0079, 0.0112
    * - 8
-     - 0 of 5 pass
+     - 0 of 5
      - 0.00090 to 0.00108
-     - not run in full
-     - (see below)
+     - 38 of 40 small-build runs, large build not run in full
+     - 0.0052, 0.0054, (0.0061, 0.0047), (0.0198)
+     - 0.0042, 0.0045, 0.0058, 0.0082
+   * - 9
+     - 0 of 5
+     - 0.00130 to 0.00150
+     - not run
+     - not run
+     - 0.0040, 0.0043, 0.0054, 0.0077
    * - 12 (reset)
      - known issue
      - 0.0019
      - 72 of 80
      - 0.0050, 0.0055, (0.0056, 0.0068), (0.0195)
+     - 0.0040, 0.0043, 0.0054, 0.0077
 
-The drift runs are ``track_drift_single`` 5, 1 and 2, ``track_drift_dual`` 1 (small build) and
-``track_drift_single`` 1 (large build), with ``+TRACK_FLOOR``. At 8 every run fails the test's own check
-that its lag bound stays below half the ramp, and the measured lag is already half the ramp. At 9 the
-lag is 0.0013 to 0.0015 Ts. A floor of 7 is therefore the largest that follows a 0.002 Ts ramp over 2^16
-frames. Its lag is 0.3 times the drift per 2^16 frames, so it keeps within 0.001 Ts for drifts of up to
-about 0.0034 Ts per 2^16 frames. At 12 the same lag allows only about 0.00012 Ts per 2^16 frames.
+At 8 and 9 every drift run fails the test's own check that its lag bound stays below half the ramp, and
+stops there, so the spur check after the ramp and the freeze did not run. The measured lag is already
+half the ramp at 8. A floor of 7 is therefore the largest that follows a 0.002 Ts ramp over 2^16 frames.
+Its lag is 0.3 times the drift per 2^16 frames, so it stays within 0.001 Ts for drifts of up to about
+0.0034 Ts per 2^16 frames. The same lag allows less than 0.0019 Ts per 2^16 frames at 8, and about
+0.00012 Ts at 12 by the formula above.
 
 The spur runs at 7 miss in small single seed 10 and in large single seeds 2 and 6 and dual seeds 2, 10,
 12 and 20, with the figures of the reset floor within 0.1 dB. Small dual seed 20 meets at 7 (-70.2 dBc,
 against -69.8 dBc at 12). A floor of 7 costs late averaging, so the residual of the RMSE runs rises by
-15% to 41% (theory 45%). The reset setting in the register table is 12.
+15% to 41% (theory 45%). Within 2^17 frames the gain schedule reaches only 2^-9, so floors of 9 and above
+give the same RMSE, and 8 costs about 6% in theory. The reset setting in the register table is 12.
