@@ -629,7 +629,7 @@ drift and spur figures at 12 are those of the known-issues list, and only its RM
    * - 8
      - 0 of 5
      - 0.00090 to 0.00108
-     - 38 of 40 small-build runs, large build not run in full
+     - 72 of 80
      - 0.0052, 0.0054, (0.0061, 0.0047), (0.0198)
      - 0.0042, 0.0045, 0.0058, 0.0082
    * - 9
@@ -654,6 +654,7 @@ Its lag is 0.3 times the drift per 2^16 frames, so it stays within 0.001 Ts for 
 
 The spur runs at 7 miss in small single seed 10 and in large single seeds 2 and 6 and dual seeds 2, 10,
 12 and 20, with the figures of the reset floor within 0.1 dB. Small dual seed 20 meets at 7 (-70.2 dBc,
-against -69.8 dBc at 12). A floor of 7 costs late averaging, so the residual of the RMSE runs rises by
-15% to 41% (theory 45%). Within 2^17 frames the gain schedule reaches only 2^-9, so floors of 9 and above
-give the same RMSE, and 8 costs about 6% in theory. The reset setting in the register table is 12.
+against -69.8 dBc at 12). At 8 the same eight runs miss as at 12, within 0.1 dB of the same
+figures. A floor of 7 costs late averaging, so the residual of the RMSE runs rises by 15% to 41%
+(theory 45%). Within 2^17 frames the gain schedule reaches only 2^-9, so floors of 9 and above give the
+same RMSE, and 8 costs about 6% in theory. The reset setting in the register table is 12.
