@@ -1038,7 +1038,7 @@ BEST_BETA_K = range(4, 21)
 BEST_WINDOW_LOG2 = range(8, 17)
 BEST_SCALES = tuple(2.0 ** (np.arange(-8, 3) / 2))  # of the filter that flattens the Gaussian modal gains
 BEST_GAIN_LIMIT = 2.0  # largest modal gain of any tone or the Gaussian input, as lag 1 has at TRACK_INIT 1
-BEST_FLOORS = (12, 7)  # TRACK_FLOOR, reset and proposed
+BEST_FLOORS = (12, 7)  # TRACK_FLOOR, reset and the largest that follows the drift test
 BEST_INIT = 1  # TRACK_INIT
 
 
@@ -1076,7 +1076,7 @@ def best_setting_section():
     kappa = -model.slope(1.0) / model.msd()
     print("Lowest floor of the registers: eq. (15) RMSE in Ts at 2^17 frames on Gaussian input flat to 0.2 fs.")
     print("Floor of the estimator over all frames; tracker at TRACK_INIT 1 and TRACK_FLOOR 12 (and 7), from the")
-    print("loop's noise and the error of the last 2^13-frame pass that the loop has left (noise alone in brackets)")
+    print("loop's noise and the error of the last 2^13-frame pass that the loop has left")
     for ways in WAYS:
         lag1 = Variant("lag 1", [(1, 0)], [1.0], True)
         _, _, lag1_spectra, lag1_skew, _ = analyse_variant(lag1, ways, model)
