@@ -524,3 +524,42 @@ With the 0.2 fs Gaussian weights and the ring filter that the model prints for t
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
 2^17 frames), against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve
 (0.022 and 0.018 Ts), for the reason above. The RMSE tests keep the reset weights.
+
+Offset and gain loops
+---------------------
+
+A tone near a multiple j fs/K is a slow rotation in every sub-ADC. Its window mean in channel c is a
+phasor of the same size in every channel, with the channel's phase 2 pi f c, so it looks like an offset
+pattern in spatial mode j that turns by theta per window. In the same way a tone near an odd multiple of
+fs/(2K) gives a turning pattern of channel powers. The loops remove such a pattern only by averaging
+it over windows. A plain mean over n windows leaves at most 1/(n |2 sin(theta/2)|) of it, and its
+spur lies at or beside j fs/K, so it is read in the image bin next to the tone.
+
+With the loop gain 2^-(SHIFT + min(l, OG_RAMP)) of the first window-sum loops, each gain step halves
+the weight of every window taken after it, and the weights fall by up to a factor of 2 at every
+doubling of the count. Each of these steps leaves part of the pattern, so the loops kept several times
+what a plain mean keeps. The same schedule also gave a gain of only 1/(2(n + 1)) after every doubling,
+so the starting error fell more slowly than 1/n.
+
+Small single seed 10 (K = 8, tone 0.12439 fs, five bins below fs/8) shows it. The window mean of the
+tone is 0.18 of its amplitude and turns by a quarter turn per window. After 2^17 frames the offsets
+were 2.79 LSB RMS from the truth relative to the group mean, nearly all of it in spatial mode 1
+(3.9 LSB), and the worst spur was -59.7 dBc in the image bin at 0.12561 fs. With the
+schedule of the interface specification, a gain that falls linearly between the powers of two and stays
+within 1 and 1.13 times 1/(n + 1), the offsets end 0.47 LSB RMS from the truth and the worst spur is
+-80.7 dBc.
+
+The linear schedule alone exposed a second effect in small dual seed 20. Group 1 (K = 4) carries a
+tone at 0.12439 fs, 6.1e-4 fs from fs/8, just outside the band that the variance-spread check refuses.
+Its channel powers differ by up to 18% in every window. At a loop gain near 1/2 in the first two
+windows the gains took up to 6% of that pattern, and from then on the check passed mainly the windows in
+which the tone's pattern cancelled the gain error. Half of the windows failed, the loops saw almost no
+error on the others, and the gains stayed 6% off, so acquisition placed the trims 0.08 Ts off and the
+worst spur was -23.9 dBc. The halving schedule had escaped this seed with 476 ppm of gain error
+(-69.8 dBc). We therefore limit a gain step to 2^-7 per window. The gains then settle on the average of
+the pattern, with 139 ppm RMS left in group 1 and a worst spur of -79.1 dBc. A 2% mismatch takes at
+least three windows to remove, well within the 16 settling windows before the first pass.
+
+Measured with ``scripts/run_tests.sh --one small cal_spurs_single 10`` and ``cal_spurs_dual 20``,
+residuals taken from the per-channel lines at the end of each log. Over all 40 small spur runs
+(``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur is -79.1 dBc.

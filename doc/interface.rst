@@ -724,29 +724,37 @@ and otherwise between one half and one times them.
 Each group of each mode's context has a loop count n, the number of windows on which its loops ran
 since the last hardware reset or calibration reset of that mode, saturating at 65535. A mode switch
 keeps it, so a mode switched back to resumes its own schedule, and it holds while the loops do not
-run. With l = bitlen(n + 1) - 1 and n as it stands before this window's run, the loop gains are
+run. With n as it stands before this window's run, we write n + 1 = 2^l + f with 0 <= f < 2^l and
+take F = floor(f 2^8 / 2^l), the eight bits of n + 1 below its leading one. A loop with shift S and
+L = min(l, OG_RAMP) uses
 
 .. code-block:: text
 
-   so = OFFSET_SHIFT + min(l, OG_RAMP)
-   gs = GAIN_SHIFT + min(l, OG_RAMP)
+   s = max(S, L)
+   r = 512 - F    when S <= l < OG_RAMP,    r = 512 otherwise
 
-so each loop gain halves every time the count doubles, until OG_RAMP halvings. Early on the loops
-average the window means, which lets the ripple of a tone fall as one over the number of slots
-averaged, and at the end of the ramp they still follow drift. Each channel keeps 16 fraction bits of
+The offset loop takes so and ro from S = OFFSET_SHIFT, the gain loop gs and rg from S = GAIN_SHIFT.
+The loop gain r 2^-(s + 9) is 2^-S while n + 1 < 2^S. From there it falls linearly between powers of
+two, from 2^-l at n + 1 = 2^l towards 2^-(l + 1), so it stays between 1 and 1.13 times 1/(n + 1),
+and from n + 1 = 2^OG_RAMP on it holds at 2^-max(S, OG_RAMP). The loops therefore take close to the
+plain mean of all the window means since the count started, with weights that change smoothly from
+window to window. A gain that halves in steps instead leaves a tone's window means in the
+coefficients at several times the size that a plain mean leaves, and a gain below 1/(n + 1) forgets
+the starting error more slowly than 1/n. At the end of the ramp the loops still follow drift. Each
+channel keeps 16 fraction bits of
 its offset and of its gain in each mode's context, because the late steps are far below one LSB.
 
 .. code-block:: text
 
    e(c)   = M1(c) - ((sum_c M1(c)) >>> kappa)
-   do(c)  = (e(c) >>> so) - ((sum_c o(c)) << (12 - kappa))
+   do(c)  = ((e(c) ro) >>> (so + 9)) - ((sum_c o(c)) << (12 - kappa))
    X(c)   = clamp(o(c) 2^16 + fo(c) + do(c), -2048 x 2^16, 2047 x 2^16)
    o'(c)  = (X(c) + 2^15) >>> 16,      fo'(c) = X(c) - o'(c) 2^16
 
    Pm     = (sum_c M2(c)) >> kappa,    lambda = position of the leading one of Pm
    f(c)   = M2(c) - Pm,                h = lambda + gs - 33
-   q(c)   = f(c) >>> h  when h >= 0,   f(c) << -h  otherwise
-   dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
+   q(c)   = (f(c) rg) >>> (h + 9)  when h >= -9,   (f(c) rg) << -(h + 9)  otherwise
+   dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^27, 2^27)
    Y(c)   = clamp(g(c) 2^16 + fg(c) + dg(c), -32768 x 2^16, 32767 x 2^16)
    g'(c)  = (Y(c) + 2^15) >>> 16,      fg'(c) = Y(c) - g'(c) 2^16
 
@@ -754,15 +762,18 @@ fo and fg are 16-bit signed. The written values are rounded to nearest and the f
 remainder, so no rounding bias builds up. The offset loop drives every channel's mean to the group mean
 and the gain loop every channel's power to the group mean power, with the inverse of the mean power
 taken as a power of two. The second term of each update is the common-mode leakage, 2^-4 of the group
-mean of o or g per window, so the group means stay at zero. When Pm is zero the gains and their
+mean of o or g per window, so the group means stay at zero. A gain moves by at most 2^-7 per window.
+The first windows of the ramp would otherwise write most of a tone's channel power pattern into the
+gains, and near the band that the variance-spread check refuses, such a gain error makes the check
+pass mainly the windows in which the tone's pattern cancels it, so the loop stops short. When Pm is zero the gains and their
 fractions are left as they are. The fraction of write-back i (Write-backs and events) is stored at edge
 E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
 the mode taken on slot n clears the fractions at edge n + 1, after a fraction stored at that edge.
 
 An update reaches the output about 3M + 170 slots after the end of its window, so in the large build
 with W = 256 the next window is measured entirely with the old values and the loop sees one window of
-delay. The offset loop gain is at most 2^-so and the power loop gain below 2^(1 - gs), so both stay
-below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
+delay. The offset loop gain is at most 2^-OFFSET_SHIFT and the power loop gain below
+2^(1 - GAIN_SHIFT), so both stay below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
 with one window of delay stable.
 
 Calibration sequence
