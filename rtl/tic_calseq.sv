@@ -122,6 +122,8 @@ module tic_calseq
   logic [GROUPS-1:0][4:0] track_shift;
   og_shift_t [GROUPS-1:0] offset_shift;
   og_shift_t [GROUPS-1:0] gain_shift;
+  og_scale_t [GROUPS-1:0] offset_scale;
+  og_scale_t [GROUPS-1:0] gain_scale;
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -156,10 +158,12 @@ module tic_calseq
     return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
   endfunction
 
-  // min(floor(log2(n + 1)), ramp) for a loop count n
-  function automatic logic [3:0] og_ramp_shift(input count_t count, input logic [3:0] ramp);
+  // Loop shift max(shift, min(l, ramp)) for a loop count n, with l = bitlen(n + 1) - 1
+  function automatic og_shift_t og_ramp_shift(input count_t count, input logic [3:0] shift,
+                                              input logic [3:0] ramp);
     logic [COUNT_W:0] next;
     logic [4:0] halvings;
+    logic [3:0] level;
     next = {1'b0, count} + 1'b1;
     halvings = '0;
     for (int b = 1; b <= COUNT_W; b++) begin
@@ -167,7 +171,28 @@ module tic_calseq
         halvings = 5'(b);
       end
     end
-    return (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
+    level = (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
+    return OG_SHIFT_W'((level > shift) ? level : shift);
+  endfunction
+
+  // Loop scale 512 - F, F being the 8 bits of n + 1 below its leading one while shift <= l < ramp
+  function automatic og_scale_t og_ramp_scale(input count_t count, input logic [3:0] shift,
+                                              input logic [3:0] ramp);
+    logic [COUNT_W:0] next;
+    logic [4:0] halvings;
+    logic [7:0] below;
+    next = {1'b0, count} + 1'b1;
+    halvings = '0;
+    for (int b = 1; b <= COUNT_W; b++) begin
+      if (next[b]) begin
+        halvings = 5'(b);
+      end
+    end
+    below = 8'({next, 8'd0} >> halvings);
+    if (halvings < {1'b0, shift} || halvings >= {1'b0, ramp}) begin
+      below = '0;
+    end
+    return og_scale_t'(1 << OG_SCALE_LOG2) - og_scale_t'(below);
   endfunction
 
   // SCHEDULE COUNTER
@@ -221,10 +246,10 @@ module tic_calseq
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
                                                           5'd17 : cfg.beta_k + 5'd2));
       track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
-      offset_shift[g] = OG_SHIFT_W'(cfg.offset_shift) +
-          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
-      gain_shift[g] = OG_SHIFT_W'(cfg.gain_shift) +
-          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
+      offset_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
+      gain_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
+      offset_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
+      gain_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
     end
   end
 
@@ -262,6 +287,8 @@ module tic_calseq
     og_run_o.mode         = mode;
     og_run_o.offset_shift = offset_shift;
     og_run_o.gain_shift   = gain_shift;
+    og_run_o.offset_scale = offset_scale;
+    og_run_o.gain_scale   = gain_scale;
     og_run_o.offset_frac  = offset_frac_q[mode];
     og_run_o.gain_frac    = gain_frac_q[mode];
 

@@ -19,16 +19,16 @@ module tic_og_loop
   // Count 0 is the cycle after the run. The first pass over the lanes sums each group, the group
   // scalars follow in four cycles, and the second pass takes every lane through the stages below,
   // stage k of a lane issued on count c being registered at the end of count c + k.
-  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e >>> so and f,
-  //   5 q and the low half of X, 6 q saturated and X, 7 low half of -dg, 8 -dg, 9 -dg clamped,
-  //   10 low half of Y, 11 Y.
-  // Offsets are written from stage 6 and gains from stage 11, each in the next cycle.
+  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e ro and f,
+  //   5 do and f rg, 6 q and the low half of X, 7 q saturated and X, 8 low half of -dg, 9 -dg,
+  //   10 -dg clamped, 11 low half of Y, 12 Y.
+  // Offsets are written from stage 7 and gains from stage 12, each in the next cycle.
   localparam int unsigned TOTAL_COUNT = LANES + 2;
   localparam int unsigned SCALE_COUNT = LANES + 3;
   localparam int unsigned MEAN_COUNT = LANES + 4;
   localparam int unsigned NORM_COUNT = LANES + 5;
   localparam int unsigned LANE_COUNT = LANES + 2;
-  localparam int unsigned LANE_STAGES = 12;
+  localparam int unsigned LANE_STAGES = 13;
   localparam int unsigned LAST_COUNT = LANE_COUNT + LANES + LANE_STAGES - 1;
   localparam int unsigned PHASE_W = $clog2(LAST_COUNT + 1);
 
@@ -36,11 +36,12 @@ module tic_og_loop
   localparam int unsigned ST_RESOLVE = 1;
   localparam int unsigned ST_SCALE = 2;
   localparam int unsigned ST_DEV = 3;
-  localparam int unsigned ST_LOOP_GAIN = 4;
-  localparam int unsigned ST_SAT = 6;
-  localparam int unsigned ST_LEAK = 8;
-  localparam int unsigned ST_CLAMP = 9;
-  localparam int unsigned ST_GAIN_SUM = 11;
+  localparam int unsigned ST_SCALE_OFFSET = 4;
+  localparam int unsigned ST_LOOP_GAIN = 5;
+  localparam int unsigned ST_SAT = 7;
+  localparam int unsigned ST_LEAK = 9;
+  localparam int unsigned ST_CLAMP = 10;
+  localparam int unsigned ST_GAIN_SUM = 12;
 
   // FORMATS
   localparam int unsigned MEAN_HIGH_W = WIN_MEAN_W - WIN_MEAN_LOW_W;
@@ -67,11 +68,13 @@ module tic_og_loop
   localparam int unsigned F_W = M2_W + 1;
   localparam int unsigned F_LOW_W = WIN_POWER_LOW_W;
   localparam int unsigned GAIN_NORM = ACC_FRAC + GAIN_FRAC - 1;  // 33
-  localparam int unsigned Q_W = F_W + GAIN_NORM;
+  localparam int unsigned EP_W = E_W + OG_SCALE_W;  // e ro
+  localparam int unsigned FP_W = F_W + OG_SCALE_W;  // f rg
+  localparam int unsigned Q_W = FP_W + GAIN_NORM;
   localparam int unsigned Q_SAT_W = GAIN_NORM + 2;
   localparam int unsigned R_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
   localparam int unsigned R_LOW_W = R_W / 2;
-  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped to +-2^32
+  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped
   localparam int unsigned SPLIT_W = OG_FRAC_W;  // low half of X(c) and Y(c)
   localparam int unsigned BASE_O_W = OFFSET_W + OG_FRAC_W;
   localparam int unsigned BL_W = BASE_O_W + 1;
@@ -111,7 +114,8 @@ module tic_og_loop
       -(gain_sum_t'(1) <<< (GAIN_W - 1 + OG_FRAC_W)) + gain_sum_t'(1 << (OG_FRAC_W - 1));
   localparam q_sat_t Q_SAT_MAX = {1'b0, {(Q_SAT_W - 1) {1'b1}}};
   localparam q_sat_t Q_SAT_MIN = {1'b1, {(Q_SAT_W - 1) {1'b0}}};
-  localparam rc_t RC_MAX = rc_t'(1) <<< (GAIN_NORM - 1);
+  localparam int unsigned GAIN_STEP_LOG2 = 27;  // dg within +-2^27, a gain step of 2^-7
+  localparam rc_t RC_MAX = rc_t'(1) <<< GAIN_STEP_LOG2;
   localparam rc_t RC_MIN = -RC_MAX;
 
   // CONTROL
@@ -121,6 +125,8 @@ module tic_og_loop
   logic      [GROUPS-1:0] groups_q;
   og_shift_t [GROUPS-1:0] offset_shift_q;
   og_shift_t [GROUPS-1:0] gain_shift_q;
+  og_scale_t [GROUPS-1:0] offset_scale_q;
+  og_scale_t [GROUPS-1:0] gain_scale_q;
   up_t       [GROUPS-1:0] up_q;
   offset_t   [ LANES-1:0] work_offset_q;
   gain_t     [ LANES-1:0] work_gain_q;
@@ -166,6 +172,8 @@ module tic_og_loop
       groups_q       <= '0;
       offset_shift_q <= '0;
       gain_shift_q   <= '0;
+      offset_scale_q <= '0;
+      gain_scale_q   <= '0;
       up_q           <= '0;
     end else if (run_i.run) begin
       busy_q         <= 1'b1;
@@ -174,6 +182,8 @@ module tic_og_loop
       groups_q       <= run_i.groups;
       offset_shift_q <= run_i.offset_shift;
       gain_shift_q   <= run_i.gain_shift;
+      offset_scale_q <= run_i.offset_scale;
+      gain_scale_q   <= run_i.gain_scale;
       up_q           <= up;
     end else if (busy_q) begin
       busy_q  <= count_q != phase_t'(LAST_COUNT);
@@ -376,8 +386,11 @@ module tic_og_loop
   logic         [    M2_W-F_LOW_W-1:0] power_high_q;
   logic         [    M2_W-F_LOW_W-1:0] power_avg_high_q;
   logic signed  [            BL_W-1:0] base_leak_q;  // o 2^16 + fo + 2^15 - leakage
+  logic signed  [            EP_W-1:0] mean_dev_prod_q;
   logic signed  [             E_W-1:0] mean_dev_shifted_q;
   logic signed  [             F_W-1:0] power_dev_q;  // f(c)
+  logic signed  [            FP_W-1:0] power_dev_prod_q;
+  logic signed  [            BL_W-1:0] base_leak_mid_q;
   logic signed  [            BL_W-1:0] base_leak_delay_q;
   logic signed  [             Q_W-1:0] power_dev_scaled_q;  // q(c)
   logic         [           SPLIT_W:0] offset_low_q;
@@ -397,6 +410,7 @@ module tic_og_loop
   logic         [ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
   base_offset_t [ ST_SCALE:ST_RESOLVE] base_offset_q;
   base_gain_t   [ ST_CLAMP:ST_RESOLVE] base_gain_q;
+  logic signed  [             E_W-1:0] mean_dev_shifted;
   logic signed  [    M1_W+SCALE_MAX:0] mean_scaled_wide;
   logic         [  M2_W+SCALE_MAX-1:0] power_scaled_wide;
   logic         [      M2_W-F_LOW_W:0] power_dev_high;
@@ -418,10 +432,15 @@ module tic_og_loop
   assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
       (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
 
-  // f 2^33 >>> (lambda + gs) is f >>> h for h >= 0 and f << -h otherwise.
+  // f rg 2^33 >>> (lambda + gs + 9) is (f rg) >>> (h + 9) for h >= -9 and (f rg) << -(h + 9)
+  // otherwise.
   assign power_dev_scaled = $signed(
-      {power_dev_q, {GAIN_NORM{1'b0}}}
-  ) >>> norm_shift_q[stage_group_q[ST_LOOP_GAIN]];
+      {power_dev_prod_q, {GAIN_NORM{1'b0}}}
+  ) >>> (norm_shift_q[stage_group_q[ST_LOOP_GAIN]] + NORM_W'(OG_SCALE_LOG2));
+
+  // e ro >>> (so + 9) is at most e / 2 in magnitude, so it fits the width of e.
+  assign mean_dev_shifted = E_W'(mean_dev_prod_q >>>
+      (offset_shift_q[stage_group_q[ST_SCALE_OFFSET]] + OG_SHIFT_W'(OG_SCALE_LOG2)));
 
   assign power_dev_fits = power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '0 ||
       power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '1;
@@ -442,8 +461,6 @@ module tic_og_loop
       offset_clamped = offset_sum_q;
     end
 
-    // Clamping -dg to +-2^32 rather than 2^33 gives the same Y(c) after its own clamp, because
-    // g 2^16 + fg lies within +-(2^31 + 2^15).
     if (gain_neg_q > R_W'(RC_MAX)) begin
       gain_neg_clamp = RC_MAX;
     end else if (gain_neg_q < R_W'(RC_MIN)) begin
@@ -479,10 +496,15 @@ module tic_og_loop
     power_avg_high_q <= power_avg_q[stage_group_q[ST_SCALE]][M2_W-1:F_LOW_W];
     base_leak_q <= BL_W'(base_offset_q[ST_SCALE]) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
 
-    // Loop gains
-    mean_dev_shifted_q <= mean_dev_q >>> offset_shift_q[stage_group_q[ST_DEV]];
+    // Loop scales
+    mean_dev_prod_q <= mean_dev_q * $signed({1'b0, offset_scale_q[stage_group_q[ST_DEV]]});
     power_dev_q <= {power_dev_high, power_dev_low_q[F_LOW_W-1:0]};
-    base_leak_delay_q <= base_leak_q;
+    base_leak_mid_q <= base_leak_q;
+
+    // Loop gains
+    mean_dev_shifted_q <= mean_dev_shifted;
+    power_dev_prod_q <= power_dev_q * $signed({1'b0, gain_scale_q[stage_group_q[ST_SCALE_OFFSET]]});
+    base_leak_delay_q <= base_leak_mid_q;
 
     // q(c), low half of X(c) + 2^15
     power_dev_scaled_q <= power_dev_scaled;

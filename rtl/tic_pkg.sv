@@ -454,11 +454,14 @@ package tic_pkg;
   localparam int unsigned WIN_MEAN_LOW_W = 16;
   localparam int unsigned WIN_POWER_LOW_W = 24;
   localparam int unsigned OG_FRAC_W = 16;  // fraction bits kept below o and g
-  localparam int unsigned OG_SHIFT_W = 5;  // so and gs, up to 30
+  localparam int unsigned OG_SHIFT_W = 5;  // so and gs, up to 15
+  localparam int unsigned OG_SCALE_W = 10;  // r, 257 to 512
+  localparam int unsigned OG_SCALE_LOG2 = 9;
 
   typedef logic [WIN_COUNT_W-1:0] win_count_t;
   typedef logic signed [OG_FRAC_W-1:0] og_frac_t;
   typedef logic [OG_SHIFT_W-1:0] og_shift_t;
+  typedef logic [OG_SCALE_W-1:0] og_scale_t;
 
   typedef struct packed {
     logic signed [WIN_MEAN_W-WIN_MEAN_LOW_W-1:0] high;
@@ -486,6 +489,8 @@ package tic_pkg;
     mode_e                  mode;
     og_shift_t [GROUPS-1:0] offset_shift;  // so
     og_shift_t [GROUPS-1:0] gain_shift;    // gs
+    og_scale_t [GROUPS-1:0] offset_scale;  // ro
+    og_scale_t [GROUPS-1:0] gain_scale;    // rg
     og_frac_t [LANES-1:0]   offset_frac;
     og_frac_t [LANES-1:0]   gain_frac;
   } og_run_t;

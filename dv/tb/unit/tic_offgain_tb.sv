@@ -256,9 +256,18 @@ module tic_offgain_tb;
     endcase
   endfunction
 
-  // so and gs of 1 to 30, OFFSET_SHIFT or GAIN_SHIFT plus at most OG_RAMP halvings
+  // so and gs of 1 to 15, the larger of the loop's shift and the ramp level
   function automatic og_shift_t random_shift();
-    return $urandom % 4 == 0 ? og_shift_t'(1 + $urandom % 3) : og_shift_t'(1 + $urandom % 30);
+    return $urandom % 4 == 0 ? og_shift_t'(1 + $urandom % 3) : og_shift_t'(1 + $urandom % 15);
+  endfunction
+
+  // ro and rg of 257 to 512, with both ends often
+  function automatic og_scale_t random_scale();
+    unique case ($urandom % 4)
+      0: return og_scale_t'(512);
+      1: return og_scale_t'(257);
+      default: return og_scale_t'(257 + $urandom % 256);
+    endcase
   endfunction
 
   function automatic og_run_t random_run(input mode_e mode, input logic [GROUPS-1:0] allowed);
@@ -270,6 +279,8 @@ module tic_offgain_tb;
     for (int g = 0; g < GROUPS; g++) begin
       r.offset_shift[g] = random_shift();
       r.gain_shift[g]   = random_shift();
+      r.offset_scale[g] = random_scale();
+      r.gain_scale[g]   = random_scale();
     end
     foreach (r.offset_frac[lane]) begin
       r.offset_frac[lane] = random_frac();
@@ -393,6 +404,8 @@ module tic_offgain_tb;
           for (int g = 0; g < GROUPS; g++) begin
             r.offset_shift[g] = 1;
             r.gain_shift[g] = 1;
+            r.offset_scale[g] = 512;
+            r.gain_scale[g] = 512;
             count[g] = 1;
           end
           for (int lane = 0; lane < LANES; lane++) begin
