@@ -555,11 +555,13 @@ Its channel powers differ by up to 18% in every window. At a loop gain near 1/2 
 windows the gains took up to 6% of that pattern, and from then on the check passed mainly the windows in
 which the tone's pattern cancelled the gain error. Half of the windows failed, the loops saw almost no
 error on the others, and the gains stayed 6% off, so acquisition placed the trims 0.08 Ts off and the
-worst spur was -23.9 dBc. The halving schedule had escaped this seed with 476 ppm of gain error
+worst spur was -23.9 dBc. The halving schedule had escaped this seed with 479 ppm of gain error
 (-69.8 dBc). We therefore limit a gain step to 2^-7 per window. The gains then settle on the average of
 the pattern, with 139 ppm RMS left in group 1 and a worst spur of -79.1 dBc. A 2% mismatch takes at
 least three windows to remove, well within the 16 settling windows before the first pass.
 
 Measured with ``scripts/run_tests.sh --one small cal_spurs_single 10`` and ``cal_spurs_dual 20``,
 residuals taken from the per-channel lines at the end of each log. Over all 40 small spur runs
-(``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur is -79.1 dBc.
+(``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur moves from -59.7 dBc
+(single seed 10), -69.8 dBc (dual seed 20) and -72.5 dBc (dual seed 10) with the halving schedule to
+-79.1 dBc, and no run gets worse by more than 1.8 dB.
