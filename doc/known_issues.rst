@@ -9,17 +9,13 @@ Targets missed
 ==============
 
 - Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings
-  (``cal_spurs_single``, ``cal_spurs_dual``). With the offset and gain loops on window sums the large
-  build meets it in 34 of 40 runs and misses in single seeds 2 and 6 (-66.9, -58.1 dBc) and dual seeds
-  2, 10, 12 and 20 (-61.6, -60.0, -61.4, -59.9 dBc). The small build misses in single seed 10
-  (-59.7 dBc, an image spur beside a tone five bins below fs/8) and dual seed 20 (-69.8 dBc, an image
-  spur), which both passed with the earlier loops. Single seed 6 keeps a skew mode of about
-  0.005 Ts that the tracker does not remove and that the gain error of the earlier loops happened to
-  cancel. The causes of single seed 2, dual seeds 2 and 12 (image spurs) and of the two small misses are
-  not established. The tones of dual seeds 10 and 20 (0.12439 and 0.23987 fs at K = 16) are outside
-  every band that the variance-spread check refuses, so their cause is not established either. This is
-  the second design of the loops after three trials at a fixed loop gain, and the misses stay listed
-  with these figures.
+  (``cal_spurs_single``, ``cal_spurs_dual``). Every small run meets it (worst -79.1 dBc, dual seed 20).
+  The large build misses in single seeds 2 and 6 (-66.8, -58.1 dBc) and dual seeds 2, 10, 12 and 20
+  (-61.6, -65.6, -61.4, -65.6 dBc). Since the offset and gain loops average with a gain near
+  1/(n + 1), the offsets of these runs end within 0.2 LSB RMS of the truth and the gains within 3e-5,
+  and what is left is a sampling error of 9e-4 to 6e-3 Ts RMS, all of it in spatial mode round(2 f K)
+  (2, 5, 1, 4, 1 and 4). Each of these tones lies within 0.025 fs/(2K) of a multiple of fs/(2K). Single
+  seed 10 (0.12439 fs) shows the same pattern at 4.5e-4 Ts in mode 8 and passes at -71.6 dBc.
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
   ``cal_rmse_dual``). The sampling error left is 0.0050 Ts at K = 4 and 0.0056 Ts at K = 8 (RMS over
   seeds 1 to 6), and 0.0056 to 0.0067 Ts at K = 16 and 0.0206 Ts at K = 32 (seed 1). The block's own
@@ -94,10 +90,8 @@ Weaknesses found by reasoning
 - The held pairs of an acquisition event take the trim steps at the request edge, where the
   specification says the read point E + 48, so a TRIM_STEP write between the two edges gives other
   pairs. No test writes a step there.
-- The offset and gain schedule removes between 2^-SHIFT and 2^(1 - SHIFT) times 1/(n + 1) of the error
-  per window, so with OFFSET_SHIFT or GAIN_SHIFT of 2 or more the error falls slower than 1/n
-  (``og_loops`` leaves 12% of a 2% gain mismatch after 200 windows at GAIN_SHIFT 2). The reset shifts
-  of 1 converge. A schedule of max(SHIFT, l) instead of SHIFT + l would remove this.
+- The offset and gain loops keep a gain of about 1/(n + 1) from n + 1 = 2^SHIFT on for any
+  OFFSET_SHIFT or GAIN_SHIFT, but no top-level test runs them at a shift above 1 (``og_loops`` sets 1).
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
   with the old codes but corrected with the new set. The error is second order in the step and limited
   to the lanes next to the frame edge of one frame.
