@@ -842,3 +842,45 @@ Seed 1 of the large build gives the same picture: a peak of 0.0373 Ts (K = 32) a
 0.0211, 0.0061 and 0.0067 Ts against 0.0195, 0.0056 and 0.0068 Ts. Blind, the gains left on this
 input are about 2,000 ppm rms at 2^17 frames in the large build, and the skew still does not improve
 when they are removed. The overshoot therefore does not come from the offset and gain loops.
+
+Offset and gain loops
+---------------------
+
+A tone near a multiple j fs/K is a slow rotation in every sub-ADC. Its window mean in channel c is a
+phasor of the same size in every channel, with the channel's phase 2 pi f c, so it looks like an offset
+pattern in spatial mode j that turns by theta per window. In the same way a tone near an odd multiple of
+fs/(2K) gives a turning pattern of channel powers. The loops remove such a pattern only by averaging
+it over windows. A plain mean over n windows leaves at most 1/(n |2 sin(theta/2)|) of it, and its
+spur lies at or beside j fs/K, so it is read in the image bin next to the tone.
+
+With the loop gain 2^-(SHIFT + min(l, OG_RAMP)) of the first window-sum loops, each gain step halves
+the weight of every window taken after it, and the weights fall by up to a factor of 2 at every
+doubling of the count. Each of these steps leaves part of the pattern, so the loops kept several times
+what a plain mean keeps. The same schedule also gave a gain of only 1/(2(n + 1)) after every doubling,
+so the starting error fell more slowly than 1/n.
+
+Small single seed 10 (K = 8, tone 0.12439 fs, five bins below fs/8) shows it. The window mean of the
+tone is 0.18 of its amplitude and turns by a quarter turn per window. After 2^17 frames the offsets
+were 2.79 LSB RMS from the truth relative to the group mean, nearly all of it in spatial mode 1
+(3.9 LSB), and the worst spur was -59.7 dBc in the image bin at 0.12561 fs. With the
+schedule of the interface specification, a gain that falls linearly between the powers of two and stays
+within 1 and 1.13 times 1/(n + 1), the offsets end 0.47 LSB RMS from the truth and the worst spur is
+-80.7 dBc.
+
+The linear schedule alone exposed a second effect in small dual seed 20. Group 1 (K = 4) carries a
+tone at 0.12439 fs, 6.1e-4 fs from fs/8, just outside the band that the variance-spread check refuses.
+Its channel powers differ by up to 18% in every window. At a loop gain near 1/2 in the first two
+windows the gains took up to 6% of that pattern, and from then on the check passed mainly the windows in
+which the tone's pattern cancelled the gain error. Half of the windows failed, the loops saw almost no
+error on the others, and the gains stayed 6% off, so acquisition placed the trims 0.08 Ts off and the
+worst spur was -23.9 dBc. The halving schedule had escaped this seed with 479 ppm of gain error
+(-69.8 dBc). We therefore lower the gain loop of a group until no gain step exceeds 2^-7 per window.
+The gains then settle on the average of
+the pattern, with 139 ppm RMS left in group 1 and a worst spur of -79.1 dBc. A 2% mismatch takes at
+least three windows to remove, well within the 16 settling windows before the first pass.
+
+Measured with ``scripts/run_tests.sh --one small cal_spurs_single 10`` and ``cal_spurs_dual 20``,
+residuals taken from the per-channel lines at the end of each log. Over all 40 small spur runs
+(``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur moves from -59.7 dBc
+(single seed 10), -69.8 dBc (dual seed 20) and -72.5 dBc (dual seed 10) with the halving schedule to
+-79.1 dBc, and no run gets worse by more than 1.8 dB.

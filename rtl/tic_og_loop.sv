@@ -19,16 +19,17 @@ module tic_og_loop
   // Count 0 is the cycle after the run. The first pass over the lanes sums each group, the group
   // scalars follow in four cycles, and the second pass takes every lane through the stages below,
   // stage k of a lane issued on count c being registered at the end of count c + k.
-  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e >>> so and f,
-  //   5 q and the low half of X, 6 q saturated and X, 7 low half of -dg, 8 -dg, 9 -dg clamped,
-  //   10 low half of Y, 11 Y.
-  // Offsets are written from stage 6 and gains from stage 11, each in the next cycle.
+  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e ro and f,
+  //   5 do and f rg, 6 q and the low half of X, 7 q saturated and X, 8 low half of -dg, 9 -dg,
+  //   10 -dg clamped, 11 low half of Y, 12 Y.
+  // Offsets are written from stage 7 and gains from stage 12, each in the next cycle.
   localparam int unsigned TOTAL_COUNT = LANES + 2;
   localparam int unsigned SCALE_COUNT = LANES + 3;
   localparam int unsigned MEAN_COUNT = LANES + 4;
   localparam int unsigned NORM_COUNT = LANES + 5;
+  localparam int unsigned LIMIT_COUNT = LANES + 6;
   localparam int unsigned LANE_COUNT = LANES + 2;
-  localparam int unsigned LANE_STAGES = 12;
+  localparam int unsigned LANE_STAGES = 13;
   localparam int unsigned LAST_COUNT = LANE_COUNT + LANES + LANE_STAGES - 1;
   localparam int unsigned PHASE_W = $clog2(LAST_COUNT + 1);
 
@@ -36,11 +37,12 @@ module tic_og_loop
   localparam int unsigned ST_RESOLVE = 1;
   localparam int unsigned ST_SCALE = 2;
   localparam int unsigned ST_DEV = 3;
-  localparam int unsigned ST_LOOP_GAIN = 4;
-  localparam int unsigned ST_SAT = 6;
-  localparam int unsigned ST_LEAK = 8;
-  localparam int unsigned ST_CLAMP = 9;
-  localparam int unsigned ST_GAIN_SUM = 11;
+  localparam int unsigned ST_SCALE_OFFSET = 4;
+  localparam int unsigned ST_LOOP_GAIN = 5;
+  localparam int unsigned ST_SAT = 7;
+  localparam int unsigned ST_LEAK = 9;
+  localparam int unsigned ST_CLAMP = 10;
+  localparam int unsigned ST_GAIN_SUM = 12;
 
   // FORMATS
   localparam int unsigned MEAN_HIGH_W = WIN_MEAN_W - WIN_MEAN_LOW_W;
@@ -62,12 +64,15 @@ module tic_og_loop
   localparam int unsigned LEAK_O_W = SUM_O_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAK_G_W = SUM_G_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAD_W = $clog2(M2_W);
-  localparam int unsigned NORM_W = 7;  // lambda + gs
+  localparam int unsigned NORM_W = 7;  // h + 33
+  localparam int unsigned GAIN_LIMIT_BASE = 6;  // keeps q(c) within +-2^27, a gain step of 2^-7
   localparam int unsigned E_W = M1_W + 1;
   localparam int unsigned F_W = M2_W + 1;
   localparam int unsigned F_LOW_W = WIN_POWER_LOW_W;
   localparam int unsigned GAIN_NORM = ACC_FRAC + GAIN_FRAC - 1;  // 33
-  localparam int unsigned Q_W = F_W + GAIN_NORM;
+  localparam int unsigned EP_W = E_W + OG_SCALE_W;  // e ro
+  localparam int unsigned FP_W = F_W + OG_SCALE_W;  // f rg
+  localparam int unsigned Q_W = FP_W + GAIN_NORM;
   localparam int unsigned Q_SAT_W = GAIN_NORM + 2;
   localparam int unsigned R_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
   localparam int unsigned R_LOW_W = R_W / 2;
@@ -121,6 +126,8 @@ module tic_og_loop
   logic      [GROUPS-1:0] groups_q;
   og_shift_t [GROUPS-1:0] offset_shift_q;
   og_shift_t [GROUPS-1:0] gain_shift_q;
+  og_scale_t [GROUPS-1:0] offset_scale_q;
+  og_scale_t [GROUPS-1:0] gain_scale_q;
   up_t       [GROUPS-1:0] up_q;
   offset_t   [ LANES-1:0] work_offset_q;
   gain_t     [ LANES-1:0] work_gain_q;
@@ -166,6 +173,8 @@ module tic_og_loop
       groups_q       <= '0;
       offset_shift_q <= '0;
       gain_shift_q   <= '0;
+      offset_scale_q <= '0;
+      gain_scale_q   <= '0;
       up_q           <= '0;
     end else if (run_i.run) begin
       busy_q         <= 1'b1;
@@ -174,6 +183,8 @@ module tic_og_loop
       groups_q       <= run_i.groups;
       offset_shift_q <= run_i.offset_shift;
       gain_shift_q   <= run_i.gain_shift;
+      offset_scale_q <= run_i.offset_scale;
+      gain_scale_q   <= run_i.gain_scale;
       up_q           <= up;
     end else if (busy_q) begin
       busy_q  <= count_q != phase_t'(LAST_COUNT);
@@ -263,6 +274,8 @@ module tic_og_loop
   logic        [  GROUPS-1:0]                        sum_power_carry_q;
   sum_offset_t [  GROUPS-1:0]                        sum_offset_q;
   sum_gain_t   [  GROUPS-1:0]                        sum_gain_q;
+  logic        [  GROUPS-1:0][      WIN_POWER_W-1:0] power_max_q;
+  logic        [  GROUPS-1:0][      WIN_POWER_W-1:0] power_min_q;
   logic        [SUM1_LOW_W:0]                        mean_low_next;
   logic        [SUM2_LOW_W:0]                        power_low_next;
 
@@ -281,7 +294,15 @@ module tic_og_loop
       sum_power_carry_q <= '0;
       sum_offset_q      <= '0;
       sum_gain_q        <= '0;
+      power_max_q       <= '0;
+      power_min_q       <= '1;
     end else if (resolved_sum_q) begin
+      if (resolved_power_q > power_max_q[stage_group_q[ST_RESOLVE]]) begin
+        power_max_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+      end
+      if (resolved_power_q < power_min_q[stage_group_q[ST_RESOLVE]]) begin
+        power_min_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+      end
       sum_mean_low_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W-1:0];
       sum_mean_carry_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W];
       sum_mean_high_q[stage_group_q[ST_RESOLVE]] <= sum_mean_high_q[stage_group_q[ST_RESOLVE]] +
@@ -316,13 +337,20 @@ module tic_og_loop
   m2_t           [GROUPS-1:0]                       power_avg_q;  // Pm
   leak_offset_t  [GROUPS-1:0]                       leak_offset_q;
   leak_gain_t    [GROUPS-1:0]                       leak_gain_q;
-  logic          [GROUPS-1:0][          NORM_W-1:0] norm_shift_q;  // lambda + gs
+  logic          [GROUPS-1:0][          NORM_W-1:0] norm_shift_q;  // h + 33
+  m2_t           [GROUPS-1:0]                       scaled_max_q;
+  m2_t           [GROUPS-1:0]                       scaled_min_q;
+  m2_t           [GROUPS-1:0]                       dev_above_q;  // largest M2(c) - Pm
+  m2_t           [GROUPS-1:0]                       dev_below_q;  // largest Pm - M2(c)
+  logic          [GROUPS-1:0][          NORM_W-1:0] limit_shift;  // bitlen(D) + 6
   logic          [GROUPS-1:0]                       power_zero_q;
   scaled1_wide_t [GROUPS-1:0]                       scaled_mean_wide;
   logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_power_wide;
   scaled1_t      [GROUPS-1:0]                       mean_avg_wide;
   logic          [GROUPS-1:0][       SCALED2_W-1:0] power_avg_wide;
   logic          [GROUPS-1:0][          LEAD_W-1:0] lead;
+  logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_max_wide;
+  logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_min_wide;
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -330,10 +358,16 @@ module tic_og_loop
       scaled_power_wide[group] = (SUM2_W + SCALE_MAX)'(total_power_q[group]) << up_q[group];
       mean_avg_wide[group] = scaled_mean_q[group] >>> kappa;
       power_avg_wide[group] = scaled_power_q[group] >> kappa;
+      scaled_max_wide[group] = (SUM2_W + SCALE_MAX)'(power_max_q[group]) << up_q[group];
+      scaled_min_wide[group] = (SUM2_W + SCALE_MAX)'(power_min_q[group]) << up_q[group];
       lead[group] = '0;
+      limit_shift[group] = NORM_W'(GAIN_LIMIT_BASE);
       for (int unsigned position = 0; position < M2_W; position++) begin
         if (power_avg_q[group][position]) begin
           lead[group] = LEAD_W'(position);
+        end
+        if (dev_above_q[group][position] || dev_below_q[group][position]) begin
+          limit_shift[group] = NORM_W'(position + 1 + GAIN_LIMIT_BASE);
         end
       end
     end
@@ -354,6 +388,8 @@ module tic_og_loop
       if (busy_q && count_q == phase_t'(SCALE_COUNT)) begin
         scaled_mean_q[group]  <= scaled_mean_wide[group][SCALED1_W-1:0];
         scaled_power_q[group] <= scaled_power_wide[group][SCALED2_W-1:0];
+        scaled_max_q[group]   <= scaled_max_wide[group][M2_W-1:0];
+        scaled_min_q[group]   <= scaled_min_wide[group][M2_W-1:0];
       end
       if (busy_q && count_q == phase_t'(MEAN_COUNT)) begin
         mean_avg_q[group]    <= mean_avg_wide[group][M1_W-1:0];
@@ -364,6 +400,11 @@ module tic_og_loop
       if (busy_q && count_q == phase_t'(NORM_COUNT)) begin
         norm_shift_q[group] <= NORM_W'(lead[group]) + NORM_W'(gain_shift_q[group]);
         power_zero_q[group] <= power_avg_q[group] == '0;
+        dev_above_q[group]  <= scaled_max_q[group] - power_avg_q[group];
+        dev_below_q[group]  <= power_avg_q[group] - scaled_min_q[group];
+      end
+      if (busy_q && count_q == phase_t'(LIMIT_COUNT) && limit_shift[group] > norm_shift_q[group]) begin
+        norm_shift_q[group] <= limit_shift[group];
       end
     end
   end
@@ -376,8 +417,11 @@ module tic_og_loop
   logic         [    M2_W-F_LOW_W-1:0] power_high_q;
   logic         [    M2_W-F_LOW_W-1:0] power_avg_high_q;
   logic signed  [            BL_W-1:0] base_leak_q;  // o 2^16 + fo + 2^15 - leakage
+  logic signed  [            EP_W-1:0] mean_dev_prod_q;
   logic signed  [             E_W-1:0] mean_dev_shifted_q;
   logic signed  [             F_W-1:0] power_dev_q;  // f(c)
+  logic signed  [            FP_W-1:0] power_dev_prod_q;
+  logic signed  [            BL_W-1:0] base_leak_mid_q;
   logic signed  [            BL_W-1:0] base_leak_delay_q;
   logic signed  [             Q_W-1:0] power_dev_scaled_q;  // q(c)
   logic         [           SPLIT_W:0] offset_low_q;
@@ -397,6 +441,7 @@ module tic_og_loop
   logic         [ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
   base_offset_t [ ST_SCALE:ST_RESOLVE] base_offset_q;
   base_gain_t   [ ST_CLAMP:ST_RESOLVE] base_gain_q;
+  logic signed  [             E_W-1:0] mean_dev_shifted;
   logic signed  [    M1_W+SCALE_MAX:0] mean_scaled_wide;
   logic         [  M2_W+SCALE_MAX-1:0] power_scaled_wide;
   logic         [      M2_W-F_LOW_W:0] power_dev_high;
@@ -418,10 +463,15 @@ module tic_og_loop
   assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
       (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
 
-  // f 2^33 >>> (lambda + gs) is f >>> h for h >= 0 and f << -h otherwise.
+  // f rg 2^33 >>> (lambda + gs + 9) is (f rg) >>> (h + 9) for h >= -9 and (f rg) << -(h + 9)
+  // otherwise.
   assign power_dev_scaled = $signed(
-      {power_dev_q, {GAIN_NORM{1'b0}}}
-  ) >>> norm_shift_q[stage_group_q[ST_LOOP_GAIN]];
+      {power_dev_prod_q, {GAIN_NORM{1'b0}}}
+  ) >>> (norm_shift_q[stage_group_q[ST_LOOP_GAIN]] + NORM_W'(OG_SCALE_LOG2));
+
+  // e ro >>> (so + 9) is at most e / 2 in magnitude, so it fits the width of e.
+  assign mean_dev_shifted = E_W'(mean_dev_prod_q >>>
+      (offset_shift_q[stage_group_q[ST_SCALE_OFFSET]] + OG_SHIFT_W'(OG_SCALE_LOG2)));
 
   assign power_dev_fits = power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '0 ||
       power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '1;
@@ -479,10 +529,15 @@ module tic_og_loop
     power_avg_high_q <= power_avg_q[stage_group_q[ST_SCALE]][M2_W-1:F_LOW_W];
     base_leak_q <= BL_W'(base_offset_q[ST_SCALE]) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
 
-    // Loop gains
-    mean_dev_shifted_q <= mean_dev_q >>> offset_shift_q[stage_group_q[ST_DEV]];
+    // Loop scales
+    mean_dev_prod_q <= mean_dev_q * $signed({1'b0, offset_scale_q[stage_group_q[ST_DEV]]});
     power_dev_q <= {power_dev_high, power_dev_low_q[F_LOW_W-1:0]};
-    base_leak_delay_q <= base_leak_q;
+    base_leak_mid_q <= base_leak_q;
+
+    // Loop gains
+    mean_dev_shifted_q <= mean_dev_shifted;
+    power_dev_prod_q <= power_dev_q * $signed({1'b0, gain_scale_q[stage_group_q[ST_SCALE_OFFSET]]});
+    base_leak_delay_q <= base_leak_mid_q;
 
     // q(c), low half of X(c) + 2^15
     power_dev_scaled_q <= power_dev_scaled;
