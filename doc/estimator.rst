@@ -494,31 +494,67 @@ frames). The others are RMS values over the groups of seeds 1 to 6 at 2^17 frame
 with ``RMSE_SEEDS="2 3 4 5 6" RMSE_FRAMES=131072`` added to seed 1 (the first 2^17 frames of a run do not
 depend on its length). The own estimate never holds 0.002 Ts within 2^20 frames at any K.
 
-The floor and the tracker differ by a factor of 1.33 at every K, for two reasons:
+The floor and the tracker differ by a factor of 1.25 at every K, for two reasons:
 
 - C is cleared when tracking starts, after 16 settling windows and three passes, so the tracker only
   averages 391 of the 512 windows (a factor of 1.14).
 - The tracker does not weight its windows evenly. Its gain halves each time the update count doubles,
-  starting at 2^-1, and the recursion at BETA_K = 12 delays every error by about 16 windows (a factor
-  of 1.16).
+  starting at 2^-6 (Start of tracking, below), and the recursion at BETA_K = 12 delays every error by
+  about 16 windows (a factor of 1.09).
 
-The residual of the block lies 25% (K = 4) and 31% (K = 8) above the tracker theory, at it for K = 16
-(seed 1), and 2.7 times above it at K = 32 (seed 1). The excess comes from the start of tracking. In
-the K = 8 runs the residual rises during the first tracker updates (48k frames) to 1.5 to 3.2 times
-the error that acquisition left, up to 0.038 Ts, and at K = 32 it reaches 0.034 Ts. Some seeds keep
-part of that error at 2^17 frames (K = 8, seed 6, 0.0104 Ts), and without seed 6 the K = 8 figure is
-0.0040 Ts, at the theory. The overshoot is larger than the scalar loop of the model predicts (1.4
-times the starting error), and it stays with TRACK_INIT = 2, with BETA_K = 8 or 10, and with tracking
-events turned off (TRIM_THRESHOLD = 31457), all set through ``RMSE_ARGS``. Its cause is still open.
-Tracking starts while the offset and gain loops are still converging, and we have not yet separated
-the two.
+Start of tracking
+-----------------
 
-The own estimate is dominated by the learned steps. On Gaussian input the tracker overshoots in its
-first updates, so d crosses TRIM_THRESHOLD in nearly every window (39 of the 44 tracking events of K = 8
-seed 1 come in the first 71 updates) and the learners are armed while the channels still move. Over
-the six K = 8 seeds the learned steps end 0.07 to 1.39 (RMS over channels) of the true step away from
-it, against 0.08 to 0.15 for the reset step, so learning made them worse in four seeds. A code offset of
-30 and a step error of 10% alone give 0.006 Ts.
+The excess of the block over the tracker theory came from the first tracker updates, and it is not an
+overshoot of the loop. We printed the committed state and y(m) of the first update in ``cal_rmse_single``
+(K = 8, seed 6). After three passes the sampling error left was 0.0072 Ts at most. The first update
+found y(m) of up to 0.053 Ts, with the channel powers P(c) spread by up to 3.8% while the gains
+agreed within plus or minus 0.3%, so its ring solution was an error pattern of up to 0.023 Ts that the
+channels did not have. That is the noise of one recursion length of the normalized estimator, which is
+four times the noise of the 2^17-frame floor (the recursion at BETA_K = 12 averages about 2^13 slots).
+With TRACK_INIT = 1 the first update applied half of it, and the following updates, which read nearly
+the same committed state, kept adding to it, so the sampling error rose to 0.075 Ts within eight
+windows. The same happened with the offset and gain loops settled first (``ACQ_SETTLED`` = 255 and
+2^18 frames, peak 0.060 Ts), so the gain loop is not involved. The
+tracker's D_L removes first-order gain error, because with balanced powers (1 - kL) P equals the
+lag-L correlation, which leaves only the square of the gain difference.
+
+The estimate that acquisition leaves is the better one at that point. Its last pass averaged a block of
+2^13 slots with eq. (13), which at K = 4 and 8 has about a third of the variance of the normalized
+estimator, and it left 0.004 to 0.007 Ts. The tracker therefore counts that block as updates it has already made: its
+gain shift is s = min(TRACK_INIT + floor(log2(n + 2^j)), TRACK_FLOOR), with j = BLOCK_LOG2 - EST_W (5
+at the reset settings). The first update runs at 2^-6, and the gain then falls as one over the windows
+averaged, block included. In the tracker floor section of ``make theory`` the largest sampling error
+after entering TRACK is 0.0077 Ts at K = 8 and 0.014 Ts at K = 32, against 0.029 and 0.052 Ts for the
+same model with j = 0, the RMSE at 2^17 frames is 5 to 6% lower at every K, and 0.8% of the error that
+acquisition left is still there at 2^17 frames.
+
+Tracking events and learning follow from the same excursion. With the old start, d crossed
+TRIM_THRESHOLD in nearly every window of the first updates (39 of the 44 tracking events of K = 8 seed 1
+came in the first 71 updates), each landing added the step error of its channel, and the learners were
+armed while the channels still moved.
+
+Step learning
+-------------
+
+A learner sees the part of one step error that the tracker closes in ``LEARN_PERIOD`` updates, and the
+tracker's own movement over the same updates. On Gaussian input the committed state carries about
+0.013 Ts of noise at K = 8, against a step error of at most 0.0004 Ts, and both reach d through the same
+loop gain, so one observation has a signal-to-noise ratio near 0.03 whatever the gain. Each
+observation moves the step by 2^-LEARN_SHIFT of it, which at a loop gain of 2^-7 is a random step of
+about a third of the step per event. Over the six K = 8 seeds the learned steps ended 0.07 to 1.39 (RMS over
+channels) of the true step away from it, against 0.08 to 0.15 for the reset step.
+
+A learner is therefore armed only when the group's last tracker update ran at TRACK_FLOOR. The random
+step per event scales with the loop gain, to about 1% of the step at the reset floor of 12, and by
+then the tracker has averaged its start. At the reset settings the floor is reached after 2016 updates
+(about 5 x 10^5 frames), so learning does not run within the 2^17 frames of the RMSE tests, and their
+steps stay at the reset value. With a tone input and a low floor, as in ``track_learn_single`` and
+``track_learn_dual`` (TRACK_FLOOR 6), learning runs as before.
+
+The own estimate then carries the reset step error of every channel times its distance from code 64.
+To stay within 25% of the residual it needs every step to about 5% at the code distances of these runs,
+and single tracking steps cannot give that on Gaussian input within 2^17 frames.
 
 With the 0.2 fs Gaussian weights and the ring filter that the model prints for them (passed with
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,

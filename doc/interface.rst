@@ -876,7 +876,8 @@ sums, each less its mean, and filtered across the ring:
 
 so that 2 r(m) - r(m - 1) - r(m + 1) = y'(m) up to rounding. The tracker keeps 8 fraction bits of d per
 channel in each mode's context, and n counts the updates since the group entered TRACK (saturating at
-65535, held while frozen). With s = min(TRACK_INIT + floor(log2(n + 1)), TRACK_FLOOR):
+65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
+floor(log2(n + 2^j)), TRACK_FLOOR), BLOCK_LOG2 and EST_W being those of the window:
 
 .. code-block:: text
 
@@ -887,8 +888,13 @@ channel in each mode's context, and n counts the updates since the group entered
    d'(m)  = X'(m) >>> 8,   frac'(m) = X'(m) mod 256
 
 The loop gain halves each time the update count doubles, down to the floor, which keeps slow drift
-tracked. The leakage holds the group mean of d at zero, and the clamp test is the anti-windup. frac is
-kept when d' is presented to the write port, even if the port then drops the write.
+tracked. The count starts as though the tracker had already averaged the 2^j windows of one
+acquisition block, because the error that acquisition leaves is smaller than the error of the
+tracker's first windows. Starting from n + 1 instead, the first updates replaced that estimate by
+the noise of a single recursion length. The leakage holds the group mean of d at zero, and the clamp
+test is the anti-windup. The frac(m) of write-back i (Write-backs and events) is kept at edge
+E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
+the mode taken on slot n clears the fractions at edge n + 1, after a fraction kept at that edge.
 
 Write-backs and events
 ----------------------
@@ -927,9 +933,11 @@ the read point of every tracker update of the group:
 
 - Every ``LEARN_PERIOD`` tracker updates of the group, each channel takes trend(m) = v(m) - last(m) and
   last(m) = v(m).
-- A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle and
-  abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. At the
-  landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
+- A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle,
+  the group's last tracker update used s = TRACK_FLOOR (its *settled* flag), and
+  abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. The
+  settled flag of a group is taken at each of its tracker updates and cleared by a mode switch or a
+  calibration reset. At the landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
 - On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
   obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1510, 65535)
   at that read point, and goes idle.

@@ -887,9 +887,10 @@ def monte_carlo_section(fixed, searched, recommended_name, model, workers):
 # TRACKING LOOP
 
 
-def schedule_shift(count, init, floor):
-    """Loop gain 2^-s after count updates, s = min(TRACK_INIT + floor(log2(count + 1)), TRACK_FLOOR)."""
-    return min(init + int(np.floor(np.log2(count + 1))), floor)
+def schedule_shift(count, init, floor, prior=LOOP_BLOCK_LOG2 - LOOP_WINDOW_LOG2):
+    """Loop gain 2^-s after count updates, s = min(TRACK_INIT + floor(log2(count + 2^j)), TRACK_FLOOR), with
+    j = BLOCK_LOG2 - EST_W the windows of one acquisition block."""
+    return min(init + int(np.floor(np.log2(count + (1 << prior)))), floor)
 
 
 def modal_loop_gains(variant, taps, ways, model):
@@ -999,7 +1000,8 @@ def tracker_floor_section():
     before = LOOP_SETTLED + LOOP_PASSES * pass_windows
     print("Tracker floor: eq. (15) RMSE in Ts on Gaussian input flat to 0.2 fs, W = 256. Floor over all 2^17")
     print(f"frames; the loop's RMSE, with tracking from window {before} and the loop's own averaging of the")
-    print("recursive state; the loop factor against a plain average of the tracking windows; frames at which")
+    print("recursive state; the loop factor against a plain average of the tracking windows, the largest RMSE")
+    print("after entering TRACK and the share of an error left by acquisition still there; frames at which")
     print(f"the loop's RMSE reaches {TARGET} Ts and stays there, and its value at {FLOOR_LONGEST} frames")
     for name, weights, init, floor, beta_k in FLOOR_RUNS:
         for ways in WAYS:
@@ -1021,10 +1023,12 @@ def tracker_floor_section():
             # first window from which the RMSE stays at or below the target, once the loop has started
             held = np.flip(np.logical_and.accumulate(np.flip((rmse <= TARGET) & (history.max(1) > 0))))
             frames = f"from {(np.argmax(held) + 1 + before) * window} frames" if held.any() else "never"
+            kept = mode_residual(gains[:1], init, floor, beta_k, tracked)[0]
             filter_text = ", ".join(f"{tap:+.3f}" for tap in taps)
             print(
                 f"  {name}, TRACK_GAIN {init}/{floor}, BETA_K {beta_k}, K = {ways:2d}: floor {variant.theory[ways]:.5f}, "
-                f"loop {rmse[tracked - 1]:.5f} (factor {factor:.2f}), {TARGET} Ts held {frames}, "
+                f"loop {rmse[tracked - 1]:.5f} (factor {factor:.2f}, peak {rmse[:tracked].max():.4f}, prior kept "
+                f"{kept:+.3f}), {TARGET} Ts held {frames}, "
                 f"{rmse[-1]:.5f} at {FLOOR_LONGEST}; filter {filter_text}"
             )
     print()
