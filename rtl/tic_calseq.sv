@@ -120,6 +120,8 @@ module tic_calseq
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
+  logic [4:0] track_prior_q;  // j, the windows of one acquisition block as a power of two
+  logic [GROUPS-1:0] track_settled;  // the gain shift has reached TRACK_FLOOR
   og_shift_t [GROUPS-1:0] offset_shift;
   og_shift_t [GROUPS-1:0] gain_shift;
 
@@ -133,6 +135,17 @@ module tic_calseq
   estimate_t [LANES-1:0] acq_est_q;
 
   assign cfg = window_i.cfg;
+
+  // The ended window's registers are held from its end through its schedule, so j is taken a cycle
+  // late and the read point starts from a register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_prior_q <= '0;
+    end else begin
+      track_prior_q <= (cfg.block_log2 > cfg.window_log2) ? cfg.block_log2 - cfg.window_log2 : '0;
+    end
+  end
+
   assign mode = ctx_status_i.mode;
   assign groups_present = (mode == MODE_DUAL) ? '1 : GROUPS'(1);
 
@@ -141,15 +154,16 @@ module tic_calseq
     return lane_mode == MODE_DUAL && lane >= HALF_LANES;
   endfunction
 
-  // s = min(init + floor(log2(n + 1)), floor)
+  // s = min(init + floor(log2(n + 2^j)), floor), j = max(b - w, 0)
   function automatic logic [4:0] track_gain_shift(input track_count_t count, input logic [4:0] init,
-                                                  input logic [4:0] floor_shift);
-    logic [TRACK_COUNT_W:0] next;
+                                                  input logic [4:0] floor_shift,
+                                                  input logic [4:0] prior);
+    logic [TRACK_COUNT_W+1:0] next;
     logic [5:0] shift;
-    next  = {1'b0, count} + 1'b1;
+    next  = {2'b0, count} + ((TRACK_COUNT_W + 2)'(1) << prior);
     shift = {1'b0, init};
-    for (int b = 1; b <= TRACK_COUNT_W; b++) begin
-      if (next >= (TRACK_COUNT_W + 1)'(1 << b)) begin
+    for (int b = 1; b <= TRACK_COUNT_W + 1; b++) begin
+      if (next >= (TRACK_COUNT_W + 2)'(1) << b) begin
         shift = {1'b0, init} + 6'(b);
       end
     end
@@ -220,7 +234,9 @@ module tic_calseq
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
                                                           5'd17 : cfg.beta_k + 5'd2));
-      track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
+      track_shift[g] =
+          track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor, track_prior_q);
+      track_settled[g] = track_shift[g] == cfg.track_floor;
       offset_shift[g] = OG_SHIFT_W'(cfg.offset_shift) +
           OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
       gain_shift[g] = OG_SHIFT_W'(cfg.gain_shift) +
@@ -388,20 +404,21 @@ module tic_calseq
   assign track_req_event = at_event && !acquire_req && track_q != '0;
 
   always_comb begin
-    auto_event_o              = '0;
-    auto_event_o.acquire      = acquire_req;
-    auto_event_o.track        = track_req_event;
-    auto_event_o.groups       = acquire_req ? acquire_group : track_q;
-    auto_event_o.code         = solve_hold_q.code;
-    auto_event_o.base         = solve_hold_q.base;
-    auto_event_o.gen          = window_i.gen;
-    auto_event_o.enable       = cfg.enable;
-    auto_event_o.est_ref      = cfg.est_ref;
-    auto_event_o.threshold    = cfg.trim_threshold;
-    auto_event_o.learn        = at_read && track_d != '0;
-    auto_event_o.learn_groups = track_d;
-    auto_event_o.learn_period = cfg.learn_period;
-    auto_event_o.learn_shift  = cfg.learn_shift;
+    auto_event_o               = '0;
+    auto_event_o.acquire       = acquire_req;
+    auto_event_o.track         = track_req_event;
+    auto_event_o.groups        = acquire_req ? acquire_group : track_q;
+    auto_event_o.code          = solve_hold_q.code;
+    auto_event_o.base          = solve_hold_q.base;
+    auto_event_o.gen           = window_i.gen;
+    auto_event_o.enable        = cfg.enable;
+    auto_event_o.est_ref       = cfg.est_ref;
+    auto_event_o.threshold     = cfg.trim_threshold;
+    auto_event_o.learn         = at_read && track_d != '0;
+    auto_event_o.learn_groups  = track_d;
+    auto_event_o.learn_settled = track_settled;
+    auto_event_o.learn_period  = cfg.learn_period;
+    auto_event_o.learn_shift   = cfg.learn_shift;
   end
 
   assign loop_commit_o = at_event && (loops_q != '0 || (track_q & track_hold_q.valid) != '0);

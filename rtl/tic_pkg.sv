@@ -514,6 +514,7 @@ package tic_pkg;
     logic [15:0]              threshold;
     logic                     learn;        // tracker update of the groups in learn_groups
     logic [GROUPS-1:0]        learn_groups;
+    logic [GROUPS-1:0]        learn_settled;  // the update's gain shift is TRACK_FLOOR
     logic [7:0]               learn_period;
     logic [3:0]               learn_shift;
   } auto_event_t;

@@ -390,6 +390,7 @@ module tic_trim
       .step_i         (step_q[learn_mode]),
       .update_i       (auto_event_i.learn),
       .update_groups_i(auto_event_i.learn_groups),
+      .settled_i      (auto_event_i.learn_settled),
       .update_ref_i   (auto_event_i.est_ref),
       .period_i       (auto_event_i.learn_period),
       .shift_i        (auto_event_i.learn_shift),

@@ -94,6 +94,7 @@ module tic_trim_auto
       auto_event_i.enable,
       auto_event_i.learn,
       auto_event_i.learn_groups,
+      auto_event_i.learn_settled,
       auto_event_i.learn_period,
       auto_event_i.learn_shift
   };

@@ -11,6 +11,7 @@ module tic_trim_learn
     input  trim_step_t [ LANES-1:0] step_i,           // running steps
     input  logic                    update_i,         // tracker update at a read point
     input  logic       [GROUPS-1:0] update_groups_i,
+    input  logic       [GROUPS-1:0] settled_i,        // gain shift of the update at TRACK_FLOOR
     input  lane_idx_t               update_ref_i,     // EST_REF of the update
     input  logic       [       7:0] period_i,         // LEARN_PERIOD
     input  logic       [       3:0] shift_i,          // LEARN_SHIFT
@@ -63,6 +64,7 @@ module tic_trim_learn
   lane_idx_t                             event_ref_q;
   skew_t        [GROUPS-1:0]             ref_skew_q;  // d(ref) of each group at this read point
   skew_t        [GROUPS-1:0]             event_ref_skew;  // d(ref) of each group for a landing
+  logic         [GROUPS-1:0]             settled_q;  // at the group's last tracker update
 
   // Update terms
   lane_idx_t    [GROUPS-1:0]             ref_next;
@@ -140,7 +142,7 @@ module tic_trim_learn
 
       trend_size[l] = trend_q[mode_i][l][TREND_W-1] ? -trend_q[mode_i][l] : trend_q[mode_i][l];
       trend_limit[l] = event_step_i[l] >> LIMIT_SHIFT;
-      arm_ok[l] = trend_size[l] <= trend_t'(trend_limit[l]);
+      arm_ok[l] = settled_q[lane_group(mode_i, l)] && trend_size[l] <= trend_t'(trend_limit[l]);
     end
   end
 
@@ -164,6 +166,23 @@ module tic_trim_learn
         if (lane_update[l] && period_hit[lane_group(mode_i, l)]) begin
           trend_q[mode_i][l] <= trend_new[l];
           last_q[mode_i][l]  <= relative[l];
+        end
+      end
+    end
+  end
+
+  // SETTLED GROUPS
+  // Learning waits until the tracker gain has reached its floor. Before that the tracker still
+  // averages its first windows, and d moves by far more than a step error between two updates.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else if (idle_i) begin
+      settled_q <= '0;
+    end else if (update_i) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (update_groups_i[g]) begin
+          settled_q[g] <= settled_i[g];
         end
       end
     end

@@ -139,6 +139,8 @@ module tic_trim_tb;
   int req_threshold;
   bit learn;
   bit [1:0] learn_groups;
+  bit [1:0] learn_settled;
+  bit [1:0] settled;  // of each group at its last tracker update
   int learn_period;
   int learn_shift;
 
@@ -259,6 +261,7 @@ module tic_trim_tb;
       port[l] = CODE_RESET;
       learner[l] = IDLE;
     end
+    settled = '0;
     mode = 0;
     ev_busy = 0;
     ev_cal = 0;
@@ -417,7 +420,9 @@ module tic_trim_tb;
           int size = trend[mode][l] < 0 ? -trend[mode][l] : trend[mode][l];
           // The bound takes the step after the writes of the request edge, which this cycle carries.
           int bound_step = (step_write && step_lane == l) ? step_value : step[mode][l];
-          if (learner[l] == IDLE && start_auto && !pend_acquire && size <= (bound_step >> 3)) begin
+          if (learner[l] == IDLE && start_auto && !pend_acquire && settled[group_of(
+                  mode, l
+              )] && size <= (bound_step >> 3)) begin
             learner[l] = ARMED;
             learn_dir[l] = pend_dir[l];
             learn_trend[l] = trend[mode][l];
@@ -444,6 +449,13 @@ module tic_trim_tb;
         end
       end
       for (int l = 0; l < M; l++) if (new_step_valid[l]) step[mode][l] = new_step[l];
+    end
+
+    // Settled flags, cleared by a switch or a calibration reset
+    if (plan_now.switch_take || plan_now.cal_take) begin
+      settled = '0;
+    end else if (learn) begin
+      for (int g = 0; g < 2; g++) if (learn_groups[g]) settled[g] = learn_settled[g];
     end
 
     // Trend of every period of tracker updates
@@ -666,6 +678,7 @@ module tic_trim_tb;
     end else if (chance(p_learn)) begin
       learn = 1;
       learn_groups = mode == 1 ? 2'(pick(1, 3)) : 2'b01;
+      learn_settled = {chance(800), chance(800)};
       learn_period = pick(1, 4);
       learn_shift = pick(0, 4);
     end
@@ -789,6 +802,7 @@ module tic_trim_tb;
     end
     auto_event.learn = learn;
     auto_event.learn_groups = learn_groups;
+    auto_event.learn_settled = learn_settled;
     auto_event.learn_period = 8'(learn_period);
     auto_event.learn_shift = 4'(learn_shift);
   endtask
@@ -1050,6 +1064,7 @@ module tic_trim_tb;
     cal_request = 0;
     learn = 1;
     learn_groups = 2'b01;
+    learn_settled = 2'b01;
     learn_period = 4;
     learn_shift = 1;
     req_ref = 0;
