@@ -457,42 +457,51 @@ which that tracker first holds 0.002 Ts. The last two come from the tracker floo
      - Tracker, theory
      - Residual, block
      - Own estimate, block
+     - Residual, block, count from n + 1
+     - Own estimate, block, count from n + 1
      - Tracker holds 0.002 Ts, theory
-     - Residual holds 0.002 Ts, block
    * - 4
      - 0.0030
-     - 0.0040
-     - 0.0050 (0.0016, 0.0045)
-     - 0.0110 (0.0027, 0.0080)
-     - 374,528
-     - 311,296 and 376,832
+     - 0.0038
+     - 0.0045
+     - 0.0095
+     - 0.0050
+     - 0.0102
+     - 366,336
    * - 8
      - 0.0032
-     - 0.0043
-     - 0.0056 (0.0048)
-     - 0.061 (0.0117)
-     - 421,888
-     - 196,608
+     - 0.0040
+     - 0.0050
+     - 0.0076
+     - 0.0055
+     - 0.051
+     - 413,696
    * - 16
      - 0.0041
-     - 0.0054
+     - 0.0051
+     - (0.0050, 0.0046)
+     - (0.0064, 0.0097)
      - (0.0056, 0.0067)
      - (0.0068, 0.0129)
-     - 665,344
-     - 933,888 and 557,056
+     - 657,152
    * - 32
      - 0.0058
-     - 0.0077
+     - 0.0073
+     - (0.0213)
+     - (0.0213)
      - (0.0206)
      - (0.0206)
-     - beyond 2^20 (0.0022 at 2^20)
-     - beyond 2^20 (0.0028 at 2^20)
+     - 1,694,720
 
 RMSE figures are in Ts at 2^17 frames, and frame counts are where the figure reaches 0.002 Ts and
-stays there. Block figures in brackets are seed 1, one per group, from ``make rmse-long`` (2^20
-frames). The others are RMS values over the groups of seeds 1 to 6 at 2^17 frames, from the same target
-with ``RMSE_SEEDS="2 3 4 5 6" RMSE_FRAMES=131072`` added to seed 1 (the first 2^17 frames of a run do not
-depend on its length). The own estimate never holds 0.002 Ts within 2^20 frames at any K.
+stays there. The block figures are RMS values over the groups of seeds 1 to 6 of the small build
+(``make rmse-long RMSE_RUNS="small:cal_rmse_dual small:cal_rmse_single" RMSE_SEEDS="1 2 3 4 5 6"
+RMSE_FRAMES=131072``), and in brackets seed 1 of the large build, one figure per group. The columns
+"count from n + 1" are the same runs with the tracker gain counted from the first update and learning
+armed whatever the gain (the design before Start of tracking and Step learning below). The large
+figures of that design are from ``make rmse-long`` at 2^20 frames, whose first 2^17 frames do not
+depend on the run length. The frame counts at which the block holds 0.002 Ts have not been measured
+again.
 
 The floor and the tracker differ by a factor of 1.25 at every K, for two reasons:
 
@@ -533,6 +542,14 @@ Tracking events and learning follow from the same excursion. With the old start,
 TRIM_THRESHOLD in nearly every window of the first updates (39 of the 44 tracking events of K = 8 seed 1
 came in the first 71 updates), each landing added the step error of its channel, and the learners were
 armed while the channels still moved.
+
+With the count starting at 2^j the residual of the block lies 20% (K = 4) and 24% (K = 8) above the
+tracker theory over seeds 1 to 6, and 6% below it at K = 16 (seed 1). At K = 32 (seed 1) it is
+unchanged at 0.0213 Ts, 2.9 times the theory, and it stays there with tracking events turned off
+(``+TRIM_THRESHOLD=31457``). That error does not come from the start of tracking. It sits in the
+slowest spatial modes, a bow across the ring with its ends at channels 31 and 0 and about 0.017 Ts
+between the ends and the middle, which the tracker has not removed after 2^17 frames. Its cause is
+not established.
 
 Step learning
 -------------

@@ -21,16 +21,17 @@ Targets missed
   the second design of the loops after three trials at a fixed loop gain, and the misses stay listed
   with these figures.
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0050 Ts at K = 4 and 0.0056 Ts at K = 8 (RMS over
-  seeds 1 to 6), and 0.0056 to 0.0067 Ts at K = 16 and 0.0206 Ts at K = 32 (seed 1). The block's own
-  estimate is 0.0110, 0.061, 0.0068 to 0.0129 and 0.0206 Ts. The floor of the reset estimator is
-  already 0.0030 to 0.0058 Ts and the tracker theory 0.0040 to 0.0077 Ts, and the start of tracking
-  adds 25 to 31% above that at K = 4 and 8 (a factor of 2.7 at K = 32) through an overshoot whose cause
-  is open (doc/estimator.rst, Block against theory). The sampling error holds 0.002 Ts from 196,608 to
-  933,888 frames at K = 4 to 16 and not within 2^20 frames at K = 32 (``make rmse-long``).
-- Step learning arms while the tracker still overshoots at the start of tracking, so the learned steps
-  end further from the true step than the reset step in 4 of 6 K = 8 seeds (up to 1.39 steps), which
-  dominates the block's own skew estimate (``cal_rmse_single``).
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4 and 0.0050 Ts at K = 8 (RMS over
+  seeds 1 to 6), 0.0050 and 0.0046 Ts at K = 16 and 0.0213 Ts at K = 32 (seed 1). The floor of the
+  reset estimator is already 0.0030 to 0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32
+  the sampling error is 2.9 times the theory, in the slowest spatial modes, and its cause is not
+  established (doc/estimator.rst, Start of tracking).
+- The block's own skew estimate, (code - 64) x step + d, is 0.0095 Ts at K = 4, 0.0076 Ts at K = 8,
+  0.0064 and 0.0097 Ts at K = 16 and 0.0213 Ts at K = 32, 1.5 to 2.1 times the sampling error left at
+  K = 4 to 16 against 1.25 times wanted. Learning now waits for the tracker gain floor, which the reset
+  settings reach after about 5 x 10^5 frames, so the RMSE runs keep the reset steps and their error of
+  up to 20% of a step per code from 64. Single tracking steps are too weak against the tracker's noise
+  on Gaussian input to learn the steps sooner (doc/estimator.rst, Step learning).
 - A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp over
   2^16 frames left, ``track_drift_single`` 5). At TRACK_FLOOR 7 the same ramp is followed (worst lag
   0.00058 Ts, spurs -80.9 dBc, ``track_drift_single`` 5 with ``+TRACK_FLOOR=7``). The reset value stays
