@@ -1634,7 +1634,7 @@ package tic_model_pkg;
           end
           default: begin
             if (w.loops_ran[g] && !seq[w.mode][g].wait_clear &&
-                com_count[g] >= (64'sd1 <<< (w.cfg.beta_k + 2)))
+                com_count[g] >= (64'sd1 <<< ((w.cfg.beta_k + 2 < 17) ? w.cfg.beta_k + 2 : 17)))
               track_update(w, g);
           end
         endcase
