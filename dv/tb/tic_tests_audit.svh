@@ -1201,6 +1201,75 @@ class tic_test_audit_accept extends tic_audit_test;
   endtask
 endclass
 
+// 7. TRACKER START AT THE SATURATED COUNT
+// The tracker runs once the committed count reaches 2^min(BETA_K + 2, 17). The count saturates at
+// 2^17, so with BETA_K of 15 and above the first update comes on the first qualified window whose
+// committed count is 2^17. SKEW is read between that decision and its write-backs, and again after
+// them, and the scoreboard holds both reads to the model.
+class tic_test_audit_track_start extends tic_audit_test;
+  int beta;
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new("audit_track_start", vif, seed);
+    watchdog_cycles = 600000;
+    beta = 16;
+  endfunction
+
+  virtual task body();
+    bit [31:0] data;
+    int earlier[LANES];
+    int moved = 0;
+    longint needed;
+    longint count_before = -1;
+    tic_window update = null;
+    void'($value$plusargs("BETA_K=%d", beta));
+    needed = longint'(1) << ((beta + 2 < 17) ? beta + 2 : 17);
+    env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    hw_reset();
+    wr(ADDR_ACQ_SETTLED, 2);
+    wr(ADDR_ACQ_PASSES, 1);
+    set_settle(5);
+    set_est(1, beta, 7);
+
+    // one pass, then tracking
+    for (int i = 0; i < 200 && sb.model.seq[0][0].state != SEQ_TRACK; i++) wait_decisions(1);
+    check(sb.model.seq[0][0].state == SEQ_TRACK, "group 0 reaches TRACK after one pass");
+
+    // first tracker update
+    for (int i = 0; i < 700 && update == null; i++) begin
+      tic_window w;
+      wait_decisions(1);
+      w = sb.model.last_decision;
+      if (w.tracker_ran[0]) update = w;
+      else if (w.passed[0] && !sb.model.seq[0][0].wait_clear) count_before = sb.model.com_count[0];
+    end
+    check(update != null, $sformatf("a tracker update within 700 windows at BETA_K %0d", beta));
+    if (update == null) return;
+    check(sb.model.com_count[0] >= needed && count_before < needed, $sformatf(
+          "first update on committed count %0d, the window before at %0d, 2^min(BETA_K + 2, 17) = %0d",
+          sb.model.com_count[0],
+          count_before,
+          needed
+          ));
+    check(slot_now() + 3 * LANES + 16 < update.last + WRITE_EDGE + 2 * LANES,
+          "SKEW read before the window's skew write-backs");
+    for (int l = 0; l < channels(); l++) begin
+      rd(BASE_SKEW + 4 * l, data);
+      earlier[l] = int'($signed(data[15:0]));
+    end
+    wait_slot(update.last + EVENT_EDGE + 1);
+    for (int l = 0; l < channels(); l++) begin
+      rd(BASE_SKEW + 4 * l, data);
+      if (int'($signed(data[15:0])) != earlier[l]) moved++;
+    end
+    check(moved > 0, $sformatf("the first update moves the skew of %0d channels", moved));
+    read_plane_status();
+  endtask
+endclass
+
 // FACTORY
 function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
                                            longint unsigned seed);
@@ -1227,6 +1296,10 @@ function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
     end
     "audit_accept": begin
       tic_test_audit_accept t = new(vif, seed);
+      return t;
+    end
+    "audit_track_start": begin
+      tic_test_audit_track_start t = new(vif, seed);
       return t;
     end
     default: return null;
