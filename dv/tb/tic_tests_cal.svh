@@ -965,15 +965,19 @@ class tic_target_test extends tic_test;
     end
   endtask
 
-  // One line per group: state, the sampling error each channel has left relative to the
-  // reference (1e-5 Ts), the codes, and the offset and gain errors left (0.1 LSB and 1e-4)
+  // One line per group: state, loop count, the sampling error each channel has left relative to
+  // the reference (1e-5 Ts), the codes and steps, and the offset and gain errors left (0.1 LSB and
+  // 1e-4). Every read is held to the model, so a trace every window checks each write-back.
   task trace_line(longint mark);
     bit [31:0] status;
+    bit [31:0] loops;
     bit [31:0] data;
     rd(AddrEstStatus, status);
+    rd(ADDR_OG_COUNT, loops);
     for (int g = 0; g < groups; g++) begin
       string lefts = "";
       string codes = "";
+      string steps = "";
       string offsets = "";
       string gains = "";
       int ref_lane = int'(map[g*channels+est_ref%channels]);
@@ -990,6 +994,8 @@ class tic_target_test extends tic_test;
         left = env.fe.effective_skew(p) - real'(int'($signed(data))) / Ts - ref_left;
         rd(BASE_TRIM_CODE + 4 * l, data);
         codes = {codes, $sformatf(" %0d", int'(data))};
+        rd(BASE_TRIM_STEP + 4 * l, data);
+        steps = {steps, $sformatf(" %0d", int'(data))};
         rd(BASE_OFFSET + 4 * l, data);
         offset_error = real'(int'($signed(data))) / 16.0 - env.fe.offset[p];
         rd(BASE_GAIN + 4 * l, data);
@@ -999,13 +1005,15 @@ class tic_target_test extends tic_test;
         gains = {gains, $sformatf(" %0d", int'($floor(gain_error * 1.0e4 + 0.5)))};
       end
       note($sformatf(
-           "TRACE %0d g %0d state %0d passes %0d left%s codes%s offsets%s gains%s",
+           "TRACE %0d g %0d state %0d passes %0d loops %0d left%s codes%s steps%s offsets%s gains%s",
            mark,
            g,
            g == 0 ? status[1:0] : status[3:2],
            g == 0 ? status[7:4] : status[11:8],
+           int'(loops[16*g+:16]),
            lefts,
            codes,
+           steps,
            offsets,
            gains
            ));
