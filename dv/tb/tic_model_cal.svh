@@ -118,6 +118,7 @@ typedef struct {
   int track_count;
   int learn_count;  // tracker updates since the last trend
   bit wait_clear;  // TRACK entered, no tracker update before the clear of C
+  bit track_settled;  // the last tracker update used s = TRACK_FLOOR
 } seq_group_t;
 
 typedef struct {

@@ -1306,6 +1306,7 @@ package tic_model_pkg;
       seq[m][g].track_count = 0;
       seq[m][g].learn_count = 0;
       seq[m][g].wait_clear = 0;
+      seq[m][g].track_settled = 0;
     endfunction
 
     function void loops_clear(int m);
@@ -1780,9 +1781,14 @@ package tic_model_pkg;
       int skew_next[];
       int frac_next[];
       int shift;
-      int count = seq[w.mode][g].track_count;
+      int block_windows = w.cfg.block_log2 - w.cfg.window_log2;
+      longint count;
       int log_count = 0;
-      while ((count + 1) >> (log_count + 1) != 0) log_count++;
+
+      // The count starts as though one acquisition block of 2^j windows had been averaged
+      if (block_windows < 0) block_windows = 0;
+      count = longint'(seq[w.mode][g].track_count) + (64'sd1 <<< block_windows);
+      while (count >> (log_count + 1) != 0) log_count++;
       shift = w.cfg.track_init + log_count;
       if (shift > w.cfg.track_floor) shift = w.cfg.track_floor;
       for (int lag = 0; lag < 3; lag++) c[lag] = new[k_size];
@@ -1810,6 +1816,7 @@ package tic_model_pkg;
           ))
         return;
       w.tracker_ran[g] = 1;
+      seq[w.mode][g].track_settled = shift == w.cfg.track_floor;
       for (int ch = 0; ch < k_size; ch++) begin
         int l = g * k_size + ch;
         schedule_write(w, w.last + WRITE_EDGE + 2 * longint'(M) + longint'(l), l, 2, skew_next[ch],
@@ -1855,10 +1862,10 @@ package tic_model_pkg;
     // Write-back through the working-set port, stored at edge t. FREEZE as it stands after edge
     // t - 1 stops it, so a write-back already scheduled is lost when freeze comes on.
     function void write_back(write_back_t wb);
-      // Fractions are kept when their value is presented, even if the port drops the write. An
-      // offset or gain fraction is stored one edge before its write, so a calibration reset clear
-      // at that edge or at this one leaves it cleared.
-      bit cleared = wb.field < 2 && cal_clear_edge[wb.mode] >= wb.edge_count - 1;
+      // Fractions are kept when their value is presented, even if the port drops the write. A
+      // fraction is stored one edge before its write, so a calibration reset clear at that edge or
+      // at this one leaves it cleared.
+      bit cleared = cal_clear_edge[wb.mode] >= wb.edge_count - 1;
       if (wb.has_frac && !cleared) begin
         case (wb.field)
           0: offset_frac[wb.mode][wb.lane] = wb.frac;
@@ -2018,7 +2025,8 @@ package tic_model_pkg;
         if (learner[mode][l].state != LEARN_IDLE) learner[mode][l].state = LEARN_IDLE;
         else if (kind == EVENT_TRACK) begin
           longint trend = learner[mode][l].trend;
-          if ((trend < 0 ? -trend : trend) <= longint'(step[mode][l]) >>> 3) begin
+          if (seq[mode][l/k_of(mode)].track_settled &&
+              (trend < 0 ? -trend : trend) <= longint'(step[mode][l]) >>> 3) begin
             learner[mode][l].state = LEARN_ARMED;
             learner[mode][l].direction = codes[l] - code[mode][l];
             learner[mode][l].armed_trend = trend;
@@ -2071,6 +2079,7 @@ package tic_model_pkg;
         if (seq[switch_next][g].state == SEQ_ACQUIRE && seq[switch_next][g].phase == PHASE_LANDING)
           repeat_pass(switch_next, g);
         for (int m = 0; m < 2; m++) for (int l = 0; l < M; l++) learner[m][l].state = LEARN_IDLE;
+        for (int m = 0; m < 2; m++) for (int g = 0; g < 2; g++) seq[m][g].track_settled = 0;
         switch_next = -1;
       end
       if (cal_next >= 0) begin
