@@ -609,13 +609,26 @@ with k = BETA_K of the window, eq. (11) with beta = 2^-k:
    S <- S - (S >> k) + ((x + 2^(k - 17)) >> (k - 16))      k > 16
 
 The shifts are logical for C and P and arithmetic for A. S settles at 2^16 times the mean of x. P and A
-always use this recursion. C uses it too, except while the group's MSD bank is in block mode, where C <- C + u for the first N = 2^b eligible slots after the
-clear (b = BLOCK_LOG2), eq. (10), and later eligible slots leave C unchanged. The sum of 2^16 values
-below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input. The bank mode
-of a group is fixed for a whole window: block mode when the group collects an acquisition pass (from
-the clear that starts or repeats the pass until the clear that follows its last landing) and RECURSIVE
-is 0 in the window's registers, which are those after edge S + 16 (Windows), and recursive mode
+always use this recursion. C uses it too, except in the two other modes of the group's MSD bank:
+
+- Block mode: C <- C + u for the first N = 2^b eligible slots after the clear (b = BLOCK_LOG2),
+  eq. (10), and later eligible slots leave C unchanged.
+- Window mode: C and the count, live and committed, are cleared at the start of every window, as by
+  the sequencer clear below, and C <- C + u for every eligible slot of the window.
+
+The sum of 2^16 values below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for
+any input. The bank mode of a group is fixed for a whole window and is set by the state after edge
+S + 16, like the window's registers (Windows). It is window mode when the group is in TRACK in the
+running mode, block mode when the group collects an acquisition pass (from the clear that starts or
+repeats the pass until the clear that follows its last landing) and RECURSIVE is 0, and recursive mode
 otherwise.
+
+The tracker reads window sums because a tone near a multiple of fs/(2K) gives each pair's MSD a slow
+ripple at 2fK cycles per slot. The recursion leaves about 2^-BETA_K / (2 pi delta) of it, with delta
+the distance of 2fK from the nearest integer, and a tone on an FFT bin advances that ripple by a whole
+number of cycles per window, so a recursive C read at every window end keeps the same error and the
+tracker takes it for skew. A sum over the whole window cancels it, and the tracker's own gain schedule
+averages the windows.
 
 At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
 E if the window qualifies and is marked valid, and otherwise its live state is restored from the
@@ -788,8 +801,8 @@ running.
   A skew load or a reference change keeps the context, so the pass whose event it refuses is repeated
   with a clear.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
-  recursive mode. The tracker runs on a window that qualifies with a committed count of at least
-  2^min(k + 2, 17), so the recursion has settled. The landing of a tracking event does not clear C.
+  window mode (Estimator state). The tracker runs on a window that qualifies with a committed count of
+  at least 2^(w - 1), half the window. The landing of a tracking event does not clear C.
   It moves one code and lands its compensation on the same frame, so the corrected output's sampling
   instants move only by the step error, which the tracker then removes like any other skew.
 
@@ -853,16 +866,18 @@ of bits of x without leading zeros.
 
 .. code-block:: text
 
-   SC_L  = sum_c C_L(c),   SP = sum_c P(c)             no update when SP = 0 or SC_1 = 0
+   SC_L  = sum_c C_L(c),   SP = sum_c W2(c)            no update when SP = 0 or SC_1 = 0
    sh    = max(0, bitlen(SP) - 32)
    kL    = min(floor(((SC_L >> sh) << 17) / (SP >> sh)), 2^26 - 1)
-   D_L(c)= C_L(c) - ((kL x (P(c) + P(c - L))) >> 18)
+   D_L(c)= C_L(c) - ((kL x (W2(c) + W2(c - L))) >> 18)
    e(m)  = (sum over L = 1..3, j = 0..1 of w(L, j) (D_L(m - j) - D_L(m + L + j))) >>> 12
    sh1   = max(0, bitlen(SC_1) - 32),  a = abs(e(m)) >> sh1,  den = SC_1 >> sh1
    y(m)  = 2^25 - 1                  when a K >= den 2^5
            floor(a K 2^20 / den)     otherwise,  with the sign of e(m)
 
-kL is kappa_L = SC_L / (2 SP) with 18 fraction bits, and y(m) is the channel's error normalized by
+C_L are the committed window sums of the group and W2 the power sums of the same window (Offset and
+gain loops), both as the decision at edge E + 48 left them, so the power term carries no ripple of its
+own. kL is kappa_L = SC_L / (2 SP) with 18 fraction bits, and y(m) is the channel's error normalized by
 the group mean of C_1. The ring is solved by two cyclic prefix
 sums, each less its mean, and filtered across the ring:
 
