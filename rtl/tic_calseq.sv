@@ -89,6 +89,7 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] acquire_d;
   logic [GROUPS-1:0] acquire_q;
+  logic [GROUPS-1:0] window_sum_q;  // the group is in TRACK and its bank sums each window
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a pass clear or its landing
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
   logic [GROUPS-1:0] pass_accepted;
@@ -232,8 +233,7 @@ module tic_calseq
                    state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
-                   msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
-                                                          5'd17 : cfg.beta_k + 5'd2));
+                   msd_i.count[g] >= ELIG_COUNT_W'(1) << (cfg.window_log2 - 5'd1);
       track_shift[g] =
           track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor, track_prior_q);
       track_settled[g] = track_shift[g] == cfg.track_floor;
@@ -662,8 +662,19 @@ module tic_calseq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_sum_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        window_sum_q[g] <= state_q[mode][g] == CAL_TRACK;
+      end
+    end
+  end
+
   assign msd_ctrl_o.clear   = clear_q;
   assign msd_ctrl_o.acquire = acquire_q;
+  assign msd_ctrl_o.track   = window_sum_q;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -125,6 +125,7 @@ module tic_msd
   logic                            start_q;
   cal_cfg_t                        window_cfg_q;
   logic        [       GROUPS-1:0] block_q;
+  logic        [       GROUPS-1:0] window_q;  // plain sum of the window, no 2^b limit
   elig_count_t                     block_mask_q;  // count bits at or above 2^b
   logic        [              4:0] beta_k_q;
   logic        [ LEFT_SHIFT_W-1:0] left_q;
@@ -135,6 +136,7 @@ module tic_msd
     if (!rst_ni) begin
       window_cfg_q <= '0;
       block_q      <= '0;
+      window_q     <= '0;
       block_mask_q <= '0;
       beta_k_q     <= 5'(BETA_K_MIN);
       left_q       <= LEFT_SHIFT_W'(SHIFT_FREE_K - BETA_K_MIN);
@@ -143,7 +145,8 @@ module tic_msd
       last_pos_q   <= pos_t'((1 << WINDOW_LOG2_MIN) - 1);
     end else if (start_q) begin
       window_cfg_q <= cfg_i;
-      block_q      <= cfg_i.recursive ? '0 : ctrl_i.acquire;
+      block_q      <= (cfg_i.recursive ? '0 : ctrl_i.acquire) | ctrl_i.track;
+      window_q     <= ctrl_i.track;
       block_mask_q <= ~((elig_count_t'(1) << cfg_i.block_log2) - elig_count_t'(1));
       beta_k_q     <= cfg_i.beta_k;
       last_pos_q   <= pos_t'((1 << cfg_i.window_log2) - 1);
@@ -199,7 +202,7 @@ module tic_msd
   logic [GROUPS-1:0] clear_pending_q;
   logic [GROUPS-1:0] sequencer_clear;
 
-  assign sequencer_clear = {GROUPS{cur_first_q}} & (clear_pending_q | ctrl_i.clear);
+  assign sequencer_clear = {GROUPS{cur_first_q}} & (clear_pending_q | ctrl_i.clear | ctrl_i.track);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,6 +227,7 @@ module tic_msd
       .mode_i      (cur_mode_q),
       .z_i         (cur_z_q),
       .block_i     (block_q),
+      .window_i    (window_q),
       .block_mask_i(block_mask_q),
       .beta_k_i    (beta_k_q),
       .left_i      (left_q),

@@ -19,6 +19,7 @@ module tic_msd_est
     input sample_t [LANES-1:0] z_i,
     // Parameters of the window at the tap, from the cycle after edge S + 17 on
     input logic [GROUPS-1:0] block_i,
+    input logic [GROUPS-1:0] window_i,  // block mode without the 2^b limit
     input logic [ELIG_COUNT_W-1:0] block_mask_i,  // count bits at or above 2^b
     input logic [4:0] beta_k_i,
     input logic [LEFT_SHIFT_W-1:0] left_i,
@@ -114,12 +115,14 @@ module tic_msd_est
   // The tap has moved on by the time a window reaches the lanes, so the term stage and the
   // accumulator stage keep their own copies, each taken as the window's first slot enters it.
   logic        [       GROUPS-1:0]           term_block_q;
+  logic        [       GROUPS-1:0]           term_window_q;
   logic        [              4:0]           term_beta_k_q;
   logic        [ LEFT_SHIFT_W-1:0]           term_left_q;
   logic        [RIGHT_SHIFT_W-1:0]           term_right_q;
   logic        [      ROUND_W-1:0]           term_round_q;
   elig_count_t                               term_mask_q;
   logic        [       GROUPS-1:0]           acc_block_q;
+  logic        [       GROUPS-1:0]           acc_window_q;
   elig_count_t                               acc_mask_q;
   select_t     [        LANES-1:0][LAGS-1:0] acc_select_q;  // a copy per accumulator
   select_t                                   beta_select;
@@ -127,6 +130,7 @@ module tic_msd_est
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_block_q  <= '0;
+      term_window_q <= '0;
       term_beta_k_q <= 5'(BETA_K_MIN);
       term_left_q   <= LEFT_SHIFT_W'(ACC_FRAC - BETA_K_MIN);
       term_right_q  <= '0;
@@ -134,6 +138,7 @@ module tic_msd_est
       term_mask_q   <= '0;
     end else if (square_flags_q.first) begin
       term_block_q  <= block_i;
+      term_window_q <= window_i;
       term_beta_k_q <= beta_k_i;
       term_left_q   <= left_i;
       term_right_q  <= right_i;
@@ -151,11 +156,13 @@ module tic_msd_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_block_q <= '0;
-      acc_mask_q  <= '0;
+      acc_block_q  <= '0;
+      acc_window_q <= '0;
+      acc_mask_q   <= '0;
     end else if (term_flags_q.first) begin
-      acc_block_q <= term_block_q;
-      acc_mask_q  <= term_mask_q;
+      acc_block_q  <= term_block_q;
+      acc_window_q <= term_window_q;
+      acc_mask_q   <= term_mask_q;
     end
   end
 
@@ -205,7 +212,7 @@ module tic_msd_est
     for (int unsigned group = 0; group < GROUPS; group++) begin
       group_clear[group] = acc_flags_q.live && (acc_flags_q.restart || acc_flags_q.clear[group]);
       count_base[group] = group_clear[group] ? '0 : count_q[group];
-      below_block[group] = (count_base[group] & acc_mask_q) == '0;
+      below_block[group] = acc_window_q[group] || (count_base[group] & acc_mask_q) == '0;
       count_add[group] = acc_flags_q.live && acc_flags_q.eligible[group];
       group_add[group] = count_add[group] && (!acc_block_q[group] || below_block[group]);
       count_next[group] = count_base[group] +
@@ -361,9 +368,9 @@ module tic_msd_est
 
   for (genvar group = 0; group < GROUPS; group++) begin : gen_group_assert
     `TIC_MSD_EST_ASSERT(a_count_bound, count_q[group] <= COUNT_MAX)
-    `TIC_MSD_EST_ASSERT(
-        a_block_count_bound,
-        !(group_add[group] && acc_block_q[group]) || block_adds_base[group] <= ~acc_mask_q)
+    `TIC_MSD_EST_ASSERT(a_block_count_bound,
+                        !(group_add[group] && acc_block_q[group] && !acc_window_q[group]) ||
+            block_adds_base[group] <= ~acc_mask_q)
     `TIC_MSD_EST_ASSERT(
         a_committed_count_held,
         !(group_clear[group] || decision_i.decide) |=> $stable(count_committed_q[group]))

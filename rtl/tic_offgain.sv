@@ -11,9 +11,10 @@ module tic_offgain
     input  qual_decision_t              decision_i,
     input  og_run_t                     run_i,
     input  coef_set_t                   work_i,
-    output og_state_t                   state_o,     // as the last decision left it
-    output og_state_t                   snapshot_o,  // zero after a restart
-    output logic           [GROUPS-1:0] taken_o,     // eligible slots in the decided window
+    output og_state_t                   state_o,         // as the last decision left it
+    output og_state_t                   snapshot_o,      // zero after a restart
+    output logic           [GROUPS-1:0] taken_o,         // eligible slots in the decided window
+    output acc_t           [ LANES-1:0] window_power_o,  // W2 of the decided window
     output og_result_t                  result_o
 );
 
@@ -166,7 +167,8 @@ module tic_offgain
       .terms_i   (terms_i),
       .decision_i(decision_i),
       .held_o    (sums),
-      .taken_o   (taken_o)
+      .taken_o   (taken_o),
+      .power_o   (window_power_o)
   );
 
   tic_og_loop u_loop (

@@ -7,7 +7,8 @@ module tic_og_win
     input  tap_terms_t                  terms_i,     // slot n in the cycle before edge n + 47
     input  qual_decision_t              decision_i,  // window ending on slot E, before edge E + 48
     output og_win_t                     held_o,      // slots S to E, from edge E + 48 on
-    output logic           [GROUPS-1:0] taken_o      // the held window had an eligible slot
+    output logic           [GROUPS-1:0] taken_o,     // the held window had an eligible slot
+    output acc_t           [ LANES-1:0] power_o      // W2 of the held window, resolved
 );
 
 `ifndef SYNTHESIS
@@ -127,14 +128,20 @@ module tic_og_win
         mean_q  <= '0;
         power_q <= '0;
       end
+      // The tracker reads W2 whole, so the pending carry is resolved into the held copy.
       if (decision_i.decide) begin
-        mean_held_q  <= mean_q;
-        power_held_q <= power_q;
+        mean_held_q <= mean_q;
+        power_held_q <= '{
+            high: power_q.high + POWER_HIGH_W'(power_q.carry),
+            carry: 1'b0,
+            low: power_q.low
+        };
       end
     end
 
     assign held_o.mean[lane]  = mean_held_q;
     assign held_o.power[lane] = power_held_q;
+    assign power_o[lane]      = acc_t'({power_held_q.high, power_held_q.low});
   end
 
   // ASSERTIONS

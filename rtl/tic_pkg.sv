@@ -438,6 +438,7 @@ package tic_pkg;
   typedef struct packed {
     logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
     logic [GROUPS-1:0] acquire;  // level, the group collects a pass, block mode unless RECURSIVE
+    logic [GROUPS-1:0] track;  // level, window mode: C is cleared at every window start
   } msd_ctrl_t;
 
   // Committed mean and power

@@ -75,6 +75,8 @@ module tic_top
   msd_ctrl_t                    msd_ctrl;
   og_state_t                    og_state;
   og_state_t                    og_snapshot;
+  acc_t            [ LANES-1:0] window_power;
+  og_state_t                    track_og;
   og_run_t                      og_run;
   og_result_t                   og_result;
   logic            [GROUPS-1:0] og_taken;
@@ -112,20 +114,25 @@ module tic_top
   );
 
   tic_offgain u_offgain (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_sync_n),
-      .frame_i   (ingest_frame),
-      .bank_i    (bank),
-      .frame_o   (corr_frame),
-      .terms_i   (tap_terms),
-      .decision_i(decision),
-      .run_i     (og_run),
-      .work_i    (ctx_status.work_set),
-      .state_o   (og_state),
-      .snapshot_o(og_snapshot),
-      .taken_o   (og_taken),
-      .result_o  (og_result)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .frame_i       (ingest_frame),
+      .bank_i        (bank),
+      .frame_o       (corr_frame),
+      .terms_i       (tap_terms),
+      .decision_i    (decision),
+      .run_i         (og_run),
+      .work_i        (ctx_status.work_set),
+      .state_o       (og_state),
+      .snapshot_o    (og_snapshot),
+      .taken_o       (og_taken),
+      .window_power_o(window_power),
+      .result_o      (og_result)
   );
+
+  // TRACKER POWER
+  assign track_og.mean  = og_state.mean;
+  assign track_og.power = window_power;
 
   tic_fdcorr u_fdcorr (
       .clk_i  (clk_i),
@@ -180,7 +187,7 @@ module tic_top
       .window_i     (window),
       .decision_i   (decision),
       .msd_i        (msd_state),
-      .og_i         (og_state),
+      .og_i         (track_og),
       .og_result_i  (og_result),
       .og_taken_i   (og_taken),
       .ctx_status_i (ctx_status),
