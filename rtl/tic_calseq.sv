@@ -89,6 +89,7 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] acquire_d;
   logic [GROUPS-1:0] acquire_q;
+  logic [GROUPS-1:0] window_sum_q;  // the group is in TRACK and its bank sums each window
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a pass clear or its landing
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
   logic [GROUPS-1:0] pass_accepted;
@@ -120,6 +121,8 @@ module tic_calseq
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
+  logic [4:0] track_prior_q;  // j, the windows of one acquisition block as a power of two
+  logic [GROUPS-1:0] track_settled;  // the gain shift has reached TRACK_FLOOR
   og_shift_t [GROUPS-1:0] offset_shift;
   og_shift_t [GROUPS-1:0] gain_shift;
   og_scale_t [GROUPS-1:0] offset_scale;
@@ -135,6 +138,17 @@ module tic_calseq
   estimate_t [LANES-1:0] acq_est_q;
 
   assign cfg = window_i.cfg;
+
+  // The ended window's registers are held from its end through its schedule, so j is taken a cycle
+  // late and the read point starts from a register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_prior_q <= '0;
+    end else begin
+      track_prior_q <= (cfg.block_log2 > cfg.window_log2) ? cfg.block_log2 - cfg.window_log2 : '0;
+    end
+  end
+
   assign mode = ctx_status_i.mode;
   assign groups_present = (mode == MODE_DUAL) ? '1 : GROUPS'(1);
 
@@ -143,15 +157,16 @@ module tic_calseq
     return lane_mode == MODE_DUAL && lane >= HALF_LANES;
   endfunction
 
-  // s = min(init + floor(log2(n + 1)), floor)
+  // s = min(init + floor(log2(n + 2^j)), floor), j = max(b - w, 0)
   function automatic logic [4:0] track_gain_shift(input track_count_t count, input logic [4:0] init,
-                                                  input logic [4:0] floor_shift);
-    logic [TRACK_COUNT_W:0] next;
+                                                  input logic [4:0] floor_shift,
+                                                  input logic [4:0] prior);
+    logic [TRACK_COUNT_W+1:0] next;
     logic [5:0] shift;
-    next  = {1'b0, count} + 1'b1;
+    next  = {2'b0, count} + ((TRACK_COUNT_W + 2)'(1) << prior);
     shift = {1'b0, init};
-    for (int b = 1; b <= TRACK_COUNT_W; b++) begin
-      if (next >= (TRACK_COUNT_W + 1)'(1 << b)) begin
+    for (int b = 1; b <= TRACK_COUNT_W + 1; b++) begin
+      if (next >= (TRACK_COUNT_W + 2)'(1) << b) begin
         shift = {1'b0, init} + 6'(b);
       end
     end
@@ -243,9 +258,10 @@ module tic_calseq
                    state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
-                   msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
-                                                          5'd17 : cfg.beta_k + 5'd2));
-      track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
+                   msd_i.count[g] >= ELIG_COUNT_W'(1) << (cfg.window_log2 - 5'd1);
+      track_shift[g] =
+          track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor, track_prior_q);
+      track_settled[g] = track_shift[g] == cfg.track_floor;
       offset_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
       gain_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
       offset_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
@@ -415,20 +431,21 @@ module tic_calseq
   assign track_req_event = at_event && !acquire_req && track_q != '0;
 
   always_comb begin
-    auto_event_o              = '0;
-    auto_event_o.acquire      = acquire_req;
-    auto_event_o.track        = track_req_event;
-    auto_event_o.groups       = acquire_req ? acquire_group : track_q;
-    auto_event_o.code         = solve_hold_q.code;
-    auto_event_o.base         = solve_hold_q.base;
-    auto_event_o.gen          = window_i.gen;
-    auto_event_o.enable       = cfg.enable;
-    auto_event_o.est_ref      = cfg.est_ref;
-    auto_event_o.threshold    = cfg.trim_threshold;
-    auto_event_o.learn        = at_read && track_d != '0;
-    auto_event_o.learn_groups = track_d;
-    auto_event_o.learn_period = cfg.learn_period;
-    auto_event_o.learn_shift  = cfg.learn_shift;
+    auto_event_o               = '0;
+    auto_event_o.acquire       = acquire_req;
+    auto_event_o.track         = track_req_event;
+    auto_event_o.groups        = acquire_req ? acquire_group : track_q;
+    auto_event_o.code          = solve_hold_q.code;
+    auto_event_o.base          = solve_hold_q.base;
+    auto_event_o.gen           = window_i.gen;
+    auto_event_o.enable        = cfg.enable;
+    auto_event_o.est_ref       = cfg.est_ref;
+    auto_event_o.threshold     = cfg.trim_threshold;
+    auto_event_o.learn         = at_read && track_d != '0;
+    auto_event_o.learn_groups  = track_d;
+    auto_event_o.learn_settled = track_settled;
+    auto_event_o.learn_period  = cfg.learn_period;
+    auto_event_o.learn_shift   = cfg.learn_shift;
   end
 
   assign loop_commit_o = at_event && (loops_q != '0 || (track_q & track_hold_q.valid) != '0);
@@ -672,8 +689,19 @@ module tic_calseq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_sum_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        window_sum_q[g] <= state_q[mode][g] == CAL_TRACK;
+      end
+    end
+  end
+
   assign msd_ctrl_o.clear   = clear_q;
   assign msd_ctrl_o.acquire = acquire_q;
+  assign msd_ctrl_o.track   = window_sum_q;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin

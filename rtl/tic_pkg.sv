@@ -438,6 +438,7 @@ package tic_pkg;
   typedef struct packed {
     logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
     logic [GROUPS-1:0] acquire;  // level, the group collects a pass, block mode unless RECURSIVE
+    logic [GROUPS-1:0] track;  // level, window mode: C is cleared at every window start
   } msd_ctrl_t;
 
   // Committed mean and power
@@ -519,6 +520,7 @@ package tic_pkg;
     logic [15:0]              threshold;
     logic                     learn;        // tracker update of the groups in learn_groups
     logic [GROUPS-1:0]        learn_groups;
+    logic [GROUPS-1:0]        learn_settled;  // the update's gain shift is TRACK_FLOOR
     logic [7:0]               learn_period;
     logic [3:0]               learn_shift;
   } auto_event_t;
