@@ -131,8 +131,13 @@ module tic_top
   );
 
   // TRACKER POWER
-  assign track_og.mean  = og_state.mean;
+  // The tracker takes W2 of the window that C sums, so the recursive power of the committed state
+  // has no load here.
+  logic unused_recursive_power;
+
+  assign track_og.mean = og_state.mean;
   assign track_og.power = window_power;
+  assign unused_recursive_power = ^og_state.power;
 
   tic_fdcorr u_fdcorr (
       .clk_i  (clk_i),
