@@ -457,50 +457,59 @@ which that tracker first holds 0.002 Ts. The last two come from the tracker floo
      - Tracker, theory
      - Residual, block
      - Own estimate, block
+     - Residual, block, count from n + 1
+     - Own estimate, block, count from n + 1
      - Tracker holds 0.002 Ts, theory
-     - Residual holds 0.002 Ts, block
    * - 4
      - 0.0030
-     - 0.0040
-     - 0.0050 (0.0016, 0.0045)
-     - 0.0110 (0.0027, 0.0080)
-     - 374,528
-     - 311,296 and 376,832
+     - 0.0038
+     - 0.0045
+     - 0.0095
+     - 0.0050
+     - 0.0102
+     - 366,336
    * - 8
      - 0.0032
-     - 0.0043
-     - 0.0056 (0.0048)
-     - 0.061 (0.0117)
-     - 421,888
-     - 196,608
+     - 0.0040
+     - 0.0050
+     - 0.0076
+     - 0.0055
+     - 0.051
+     - 413,696
    * - 16
      - 0.0041
-     - 0.0054
+     - 0.0051
+     - (0.0050, 0.0046)
+     - (0.0064, 0.0097)
      - (0.0056, 0.0067)
      - (0.0068, 0.0129)
-     - 665,344
-     - 933,888 and 557,056
+     - 657,152
    * - 32
      - 0.0058
-     - 0.0077
+     - 0.0073
+     - (0.0213)
+     - (0.0213)
      - (0.0206)
      - (0.0206)
-     - beyond 2^20 (0.0022 at 2^20)
-     - beyond 2^20 (0.0028 at 2^20)
+     - 1,694,720
 
 RMSE figures are in Ts at 2^17 frames, and frame counts are where the figure reaches 0.002 Ts and
-stays there. Block figures in brackets are seed 1, one per group, from ``make rmse-long`` (2^20
-frames). The others are RMS values over the groups of seeds 1 to 6 at 2^17 frames, from the same target
-with ``RMSE_SEEDS="2 3 4 5 6" RMSE_FRAMES=131072`` added to seed 1 (the first 2^17 frames of a run do not
-depend on its length). The own estimate never holds 0.002 Ts within 2^20 frames at any K.
+stays there. The block figures are RMS values over the groups of seeds 1 to 6 of the small build
+(``make rmse-long RMSE_RUNS="small:cal_rmse_dual small:cal_rmse_single" RMSE_SEEDS="1 2 3 4 5 6"
+RMSE_FRAMES=131072``), and in brackets seed 1 of the large build, one figure per group. The columns
+"count from n + 1" are the same runs with the tracker gain counted from the first update and learning
+armed whatever the gain (the design before Start of tracking and Step learning below). The large
+figures of that design are from ``make rmse-long`` at 2^20 frames, whose first 2^17 frames do not
+depend on the run length. The frame counts at which the block holds 0.002 Ts have not been measured
+again.
 
-The floor and the tracker differ by a factor of 1.33 at every K, for two reasons:
+The floor and the tracker differ by a factor of 1.25 at every K, for two reasons:
 
 - C is cleared when tracking starts, after 16 settling windows and three passes, so the tracker only
   averages 391 of the 512 windows (a factor of 1.14).
 - The tracker does not weight its windows evenly. Its gain halves each time the update count doubles,
-  starting at 2^-1, and the recursion at BETA_K = 12 delays every error by about 16 windows (a factor
-  of 1.16).
+  starting at 2^-6 (Start of tracking, below), and the recursion at BETA_K = 12 delays every error by
+  about 16 windows (a factor of 1.09).
 
 The residual of the block lies 25% (K = 4) and 31% (K = 8) above the tracker theory, at it for K = 16
 (seed 1), and 2.7 times above it at K = 32 (seed 1). The excess comes from the start of tracking. In
@@ -513,12 +522,67 @@ events turned off (TRIM_THRESHOLD = 31457), all set through ``RMSE_ARGS``. Its c
 Tracking starts while the offset and gain loops are still converging, but the overshoot stays with the
 offsets and gains taken from the truth (see Spur misses against the error budget).
 
-The own estimate is dominated by the learned steps. On Gaussian input the tracker overshoots in its
-first updates, so d crosses TRIM_THRESHOLD in nearly every window (39 of the 44 tracking events of K = 8
-seed 1 come in the first 71 updates) and the learners are armed while the channels still move. Over
-the six K = 8 seeds the learned steps end 0.07 to 1.39 (RMS over channels) of the true step away from
-it, against 0.08 to 0.15 for the reset step, so learning made them worse in four seeds. A code offset of
-30 and a step error of 10% alone give 0.006 Ts.
+Start of tracking
+-----------------
+
+The excess of the block over the tracker theory came from the first tracker updates, and it is not an
+overshoot of the loop. We printed the committed state and y(m) of the first update in ``cal_rmse_single``
+(K = 8, seed 6). After three passes the sampling error left was 0.0072 Ts at most. The first update
+found y(m) of up to 0.053 Ts, with the channel powers P(c) spread by up to 3.8% while the gains
+agreed within plus or minus 0.3%, so its ring solution was an error pattern of up to 0.023 Ts that the
+channels did not have. That is the noise of one recursion length of the normalized estimator, which is
+four times the noise of the 2^17-frame floor (the recursion at BETA_K = 12 averages about 2^13 slots).
+With TRACK_INIT = 1 the first update applied half of it, and the following updates, which read nearly
+the same committed state, kept adding to it, so the sampling error rose to 0.075 Ts within eight
+windows. The same happened with the offset and gain loops settled first (``ACQ_SETTLED`` = 255 and
+2^18 frames, peak 0.060 Ts), so the gain loop is not involved. The
+tracker's D_L removes first-order gain error, because with balanced powers (1 - kL) P equals the
+lag-L correlation, which leaves only the square of the gain difference.
+
+The estimate that acquisition leaves is the better one at that point. Its last pass averaged a block of
+2^13 slots with eq. (13), which at K = 4 and 8 has about a third of the variance of the normalized
+estimator, and it left 0.004 to 0.007 Ts. The tracker therefore counts that block as updates it has already made: its
+gain shift is s = min(TRACK_INIT + floor(log2(n + 2^j)), TRACK_FLOOR), with j = BLOCK_LOG2 - EST_W (5
+at the reset settings). The first update runs at 2^-6, and the gain then falls as one over the windows
+averaged, block included. In the tracker floor section of ``make theory`` the largest sampling error
+after entering TRACK is 0.0077 Ts at K = 8 and 0.014 Ts at K = 32, against 0.029 and 0.052 Ts for the
+same model with j = 0, the RMSE at 2^17 frames is 5 to 6% lower at every K, and 0.8% of the error that
+acquisition left is still there at 2^17 frames.
+
+Tracking events and learning follow from the same excursion. With the old start, d crossed
+TRIM_THRESHOLD in nearly every window of the first updates (39 of the 44 tracking events of K = 8 seed 1
+came in the first 71 updates), each landing added the step error of its channel, and the learners were
+armed while the channels still moved.
+
+With the count starting at 2^j the residual of the block lies 20% (K = 4) and 24% (K = 8) above the
+tracker theory over seeds 1 to 6, and 6% below it at K = 16 (seed 1). At K = 32 (seed 1) it is
+unchanged at 0.0213 Ts, 2.9 times the theory, and it stays there with tracking events turned off
+(``+TRIM_THRESHOLD=31457``). That error does not come from the start of tracking. It sits in the
+slowest spatial modes, a bow across the ring with its ends at channels 31 and 0 and about 0.017 Ts
+between the ends and the middle, which the tracker has not removed after 2^17 frames. Its cause is
+not established.
+
+Step learning
+-------------
+
+A learner sees the part of one step error that the tracker closes in ``LEARN_PERIOD`` updates, and the
+tracker's own movement over the same updates. On Gaussian input the committed state carries about
+0.013 Ts of noise at K = 8, against a step error of at most 0.0004 Ts, and both reach d through the same
+loop gain, so one observation has a signal-to-noise ratio near 0.03 whatever the gain. Each
+observation moves the step by 2^-LEARN_SHIFT of it, which at a loop gain of 2^-7 is a random step of
+about a third of the step per event. Over the six K = 8 seeds the learned steps ended 0.07 to 1.39 (RMS over
+channels) of the true step away from it, against 0.08 to 0.15 for the reset step.
+
+A learner is therefore armed only when the group's last tracker update ran at TRACK_FLOOR. The random
+step per event scales with the loop gain, to about 1% of the step at the reset floor of 12, and by
+then the tracker has averaged its start. At the reset settings the floor is reached after 2016 updates
+(about 5 x 10^5 frames), so learning does not run within the 2^17 frames of the RMSE tests, and their
+steps stay at the reset value. With a tone input and a low floor, as in ``track_learn_single`` and
+``track_learn_dual`` (TRACK_FLOOR 6), learning runs as before.
+
+The own estimate then carries the reset step error of every channel times its distance from code 64.
+To stay within 25% of the residual it needs every step to about 5% at the code distances of these runs,
+and single tracking steps cannot give that on Gaussian input within 2^17 frames.
 
 With the 0.2 fs Gaussian weights and the ring filter that the model prints for them (passed with
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
@@ -976,3 +1040,45 @@ against -69.8 dBc at 12). At 8 the same eight runs miss as at 12, within 0.1 dB 
 figures. A floor of 7 costs late averaging, so the residual of the RMSE runs rises by 15% to 41%
 (theory 45%). Within 2^17 frames the gain schedule reaches only 2^-9, so floors of 9 and above give the
 same RMSE, and 8 costs about 6% in theory. The reset setting in the register table is 12.
+
+Offset and gain loops
+---------------------
+
+A tone near a multiple j fs/K is a slow rotation in every sub-ADC. Its window mean in channel c is a
+phasor of the same size in every channel, with the channel's phase 2 pi f c, so it looks like an offset
+pattern in spatial mode j that turns by theta per window. In the same way a tone near an odd multiple of
+fs/(2K) gives a turning pattern of channel powers. The loops remove such a pattern only by averaging
+it over windows. A plain mean over n windows leaves at most 1/(n |2 sin(theta/2)|) of it, and its
+spur lies at or beside j fs/K, so it is read in the image bin next to the tone.
+
+With the loop gain 2^-(SHIFT + min(l, OG_RAMP)) of the first window-sum loops, each gain step halves
+the weight of every window taken after it, and the weights fall by up to a factor of 2 at every
+doubling of the count. Each of these steps leaves part of the pattern, so the loops kept several times
+what a plain mean keeps. The same schedule also gave a gain of only 1/(2(n + 1)) after every doubling,
+so the starting error fell more slowly than 1/n.
+
+Small single seed 10 (K = 8, tone 0.12439 fs, five bins below fs/8) shows it. The window mean of the
+tone is 0.18 of its amplitude and turns by a quarter turn per window. After 2^17 frames the offsets
+were 2.79 LSB RMS from the truth relative to the group mean, nearly all of it in spatial mode 1
+(3.9 LSB), and the worst spur was -59.7 dBc in the image bin at 0.12561 fs. With the
+schedule of the interface specification, a gain that falls linearly between the powers of two and stays
+within 1 and 1.13 times 1/(n + 1), the offsets end 0.47 LSB RMS from the truth and the worst spur is
+-80.7 dBc.
+
+The linear schedule alone exposed a second effect in small dual seed 20. Group 1 (K = 4) carries a
+tone at 0.12439 fs, 6.1e-4 fs from fs/8, just outside the band that the variance-spread check refuses.
+Its channel powers differ by up to 18% in every window. At a loop gain near 1/2 in the first two
+windows the gains took up to 6% of that pattern, and from then on the check passed mainly the windows in
+which the tone's pattern cancelled the gain error. Half of the windows failed, the loops saw almost no
+error on the others, and the gains stayed 6% off, so acquisition placed the trims 0.08 Ts off and the
+worst spur was -23.9 dBc. The halving schedule had escaped this seed with 479 ppm of gain error
+(-69.8 dBc). We therefore lower the gain loop of a group until no gain step exceeds 2^-7 per window.
+The gains then settle on the average of
+the pattern, with 139 ppm RMS left in group 1 and a worst spur of -79.1 dBc. A 2% mismatch takes at
+least three windows to remove, well within the 16 settling windows before the first pass.
+
+Measured with ``scripts/run_tests.sh --one small cal_spurs_single 10`` and ``cal_spurs_dual 20``,
+residuals taken from the per-channel lines at the end of each log. Over all 40 small spur runs
+(``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur moves from -59.7 dBc
+(single seed 10), -69.8 dBc (dual seed 20) and -72.5 dBc (dual seed 10) with the halving schedule to
+-79.1 dBc, and no run gets worse by more than 1.8 dB.

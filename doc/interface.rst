@@ -622,13 +622,26 @@ with k = BETA_K of the window, eq. (11) with beta = 2^-k:
    S <- S - (S >> k) + ((x + 2^(k - 17)) >> (k - 16))      k > 16
 
 The shifts are logical for C and P and arithmetic for A. S settles at 2^16 times the mean of x. P and A
-always use this recursion. C uses it too, except while the group's MSD bank is in block mode, where C <- C + u for the first N = 2^b eligible slots after the
-clear (b = BLOCK_LOG2), eq. (10), and later eligible slots leave C unchanged. The sum of 2^16 values
-below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for any input. The bank mode
-of a group is fixed for a whole window: block mode when the group collects an acquisition pass (from
-the clear that starts or repeats the pass until the clear that follows its last landing) and RECURSIVE
-is 0 in the window's registers, which are those after edge S + 16 (Windows), and recursive mode
+always use this recursion. C uses it too, except in the two other modes of the group's MSD bank:
+
+- Block mode: C <- C + u for the first N = 2^b eligible slots after the clear (b = BLOCK_LOG2),
+  eq. (10), and later eligible slots leave C unchanged.
+- Window mode: C and the count, live and committed, are cleared at the start of every window, as by
+  the sequencer clear below, and C <- C + u for every eligible slot of the window.
+
+The sum of 2^16 values below 2^32 cannot overflow 48 bits, and the recursion settles below 2^48 for
+any input. The bank mode of a group is fixed for a whole window and is set by the state after edge
+S + 16, like the window's registers (Windows). It is window mode when the group is in TRACK in the
+running mode, block mode when the group collects an acquisition pass (from the clear that starts or
+repeats the pass until the clear that follows its last landing) and RECURSIVE is 0, and recursive mode
 otherwise.
+
+The tracker reads window sums because a tone near a multiple of fs/(2K) gives each pair's MSD a slow
+ripple at 2fK cycles per slot. The recursion leaves about 2^-BETA_K / (2 pi delta) of it, with delta
+the distance of 2fK from the nearest integer, and a tone on an FFT bin advances that ripple by a whole
+number of cycles per window, so a recursive C read at every window end keeps the same error and the
+tracker takes it for skew. A sum over the whole window cancels it, and the tracker's own gain schedule
+averages the windows.
 
 At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
 E if the window qualifies and is marked valid, and otherwise its live state is restored from the
@@ -737,28 +750,37 @@ and otherwise between one half and one times them.
 Each group of each mode's context has a loop count n, the number of windows on which its loops ran
 since the last hardware reset or calibration reset of that mode, saturating at 65535. A mode switch
 keeps it, so a mode switched back to resumes its own schedule, and it holds while the loops do not
-run. With l = bitlen(n + 1) - 1 and n as it stands before this window's run, the loop gains are
+run. With n as it stands before this window's run, we write n + 1 = 2^l + f with 0 <= f < 2^l and
+take F = floor(f 2^8 / 2^l), the eight bits of n + 1 below its leading one. A loop with shift S and
+L = min(l, OG_RAMP) uses
 
 .. code-block:: text
 
-   so = OFFSET_SHIFT + min(l, OG_RAMP)
-   gs = GAIN_SHIFT + min(l, OG_RAMP)
+   s = max(S, L)
+   r = 512 - F    when S <= l < OG_RAMP,    r = 512 otherwise
 
-so each loop gain halves every time the count doubles, until OG_RAMP halvings. Early on the loops
-average the window means, which lets the ripple of a tone fall as one over the number of slots
-averaged, and at the end of the ramp they still follow drift. Each channel keeps 16 fraction bits of
+The offset loop takes so and ro from S = OFFSET_SHIFT, the gain loop gs and rg from S = GAIN_SHIFT.
+The loop gain r 2^-(s + 9) is 2^-S while n + 1 < 2^S. From there it falls linearly between powers of
+two, from 2^-l at n + 1 = 2^l towards 2^-(l + 1), so it stays between 1 and 1.13 times 1/(n + 1),
+and from n + 1 = 2^OG_RAMP on it holds at 2^-max(S, OG_RAMP). The loops therefore take close to the
+plain mean of all the window means since the count started, with weights that change smoothly from
+window to window. A gain that halves in steps instead leaves a tone's window means in the
+coefficients at several times the size that a plain mean leaves, and a gain below 1/(n + 1) forgets
+the starting error more slowly than 1/n. At the end of the ramp the loops still follow drift. Each
+channel keeps 16 fraction bits of
 its offset and of its gain in each mode's context, because the late steps are far below one LSB.
 
 .. code-block:: text
 
    e(c)   = M1(c) - ((sum_c M1(c)) >>> kappa)
-   do(c)  = (e(c) >>> so) - ((sum_c o(c)) << (12 - kappa))
+   do(c)  = ((e(c) ro) >>> (so + 9)) - ((sum_c o(c)) << (12 - kappa))
    X(c)   = clamp(o(c) 2^16 + fo(c) + do(c), -2048 x 2^16, 2047 x 2^16)
    o'(c)  = (X(c) + 2^15) >>> 16,      fo'(c) = X(c) - o'(c) 2^16
 
    Pm     = (sum_c M2(c)) >> kappa,    lambda = position of the leading one of Pm
-   f(c)   = M2(c) - Pm,                h = lambda + gs - 33
-   q(c)   = f(c) >>> h  when h >= 0,   f(c) << -h  otherwise
+   f(c)   = M2(c) - Pm,                D = max_c abs(f(c))
+   h      = max(lambda + gs, bitlen(D) + 6) - 33
+   q(c)   = (f(c) rg) >>> (h + 9)  when h >= -9,   (f(c) rg) << -(h + 9)  otherwise
    dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
    Y(c)   = clamp(g(c) 2^16 + fg(c) + dg(c), -32768 x 2^16, 32767 x 2^16)
    g'(c)  = (Y(c) + 2^15) >>> 16,      fg'(c) = Y(c) - g'(c) 2^16
@@ -767,15 +789,21 @@ fo and fg are 16-bit signed. The written values are rounded to nearest and the f
 remainder, so no rounding bias builds up. The offset loop drives every channel's mean to the group mean
 and the gain loop every channel's power to the group mean power, with the inverse of the mean power
 taken as a power of two. The second term of each update is the common-mode leakage, 2^-4 of the group
-mean of o or g per window, so the group means stay at zero. When Pm is zero the gains and their
+mean of o or g per window, so the group means stay at zero. The second term of the maximum in h
+lowers the gain loop of the whole group by powers of two until abs(q(c)) is at most 2^27 in every
+channel, so no gain moves by more than 2^-7 in one window. The first windows of the ramp would
+otherwise write most of a tone's channel power pattern into the gains, and near the band that the
+variance-spread check refuses, such a gain error makes the check pass mainly the windows in which the
+tone's pattern cancels it, so the loop stops short. Lowering the gain of the group, rather than
+clamping each step, keeps the sum of the steps and so the group mean. When Pm is zero the gains and their
 fractions are left as they are. The fraction of write-back i (Write-backs and events) is stored at edge
 E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
 the mode taken on slot n clears the fractions at edge n + 1, after a fraction stored at that edge.
 
 An update reaches the output about 3M + 170 slots after the end of its window, so in the large build
 with W = 256 the next window is measured entirely with the old values and the loop sees one window of
-delay. The offset loop gain is at most 2^-so and the power loop gain below 2^(1 - gs), so both stay
-below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
+delay. The offset loop gain is at most 2^-OFFSET_SHIFT and the power loop gain below
+2^(1 - GAIN_SHIFT), so both stay below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
 with one window of delay stable.
 
 Calibration sequence
@@ -801,8 +829,8 @@ running.
   A skew load or a reference change keeps the context, so the pass whose event it refuses is repeated
   with a clear.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
-  recursive mode. The tracker runs on a window that qualifies with a committed count of at least
-  2^min(k + 2, 17), so the recursion has settled. The landing of a tracking event does not clear C.
+  window mode (Estimator state). The tracker runs on a window that qualifies with a committed count of
+  at least 2^(w - 1), half the window. The landing of a tracking event does not clear C.
   It moves one code and lands its compensation on the same frame, so the corrected output's sampling
   instants move only by the step error, which the tracker then removes like any other skew.
 
@@ -866,16 +894,18 @@ of bits of x without leading zeros.
 
 .. code-block:: text
 
-   SC_L  = sum_c C_L(c),   SP = sum_c P(c)             no update when SP = 0 or SC_1 = 0
+   SC_L  = sum_c C_L(c),   SP = sum_c W2(c)            no update when SP = 0 or SC_1 = 0
    sh    = max(0, bitlen(SP) - 32)
    kL    = min(floor(((SC_L >> sh) << 17) / (SP >> sh)), 2^26 - 1)
-   D_L(c)= C_L(c) - ((kL x (P(c) + P(c - L))) >> 18)
+   D_L(c)= C_L(c) - ((kL x (W2(c) + W2(c - L))) >> 18)
    e(m)  = (sum over L = 1..3, j = 0..1 of w(L, j) (D_L(m - j) - D_L(m + L + j))) >>> 12
    sh1   = max(0, bitlen(SC_1) - 32),  a = abs(e(m)) >> sh1,  den = SC_1 >> sh1
    y(m)  = 2^25 - 1                  when a K >= den 2^5
            floor(a K 2^20 / den)     otherwise,  with the sign of e(m)
 
-kL is kappa_L = SC_L / (2 SP) with 18 fraction bits, and y(m) is the channel's error normalized by
+C_L are the committed window sums of the group and W2 the power sums of the same window (Offset and
+gain loops), both as the decision at edge E + 48 left them, so the power term carries no ripple of its
+own. kL is kappa_L = SC_L / (2 SP) with 18 fraction bits, and y(m) is the channel's error normalized by
 the group mean of C_1. The ring is solved by two cyclic prefix
 sums, each less its mean, and filtered across the ring:
 
@@ -889,7 +919,8 @@ sums, each less its mean, and filtered across the ring:
 
 so that 2 r(m) - r(m - 1) - r(m + 1) = y'(m) up to rounding. The tracker keeps 8 fraction bits of d per
 channel in each mode's context, and n counts the updates since the group entered TRACK (saturating at
-65535, held while frozen). With s = min(TRACK_INIT + floor(log2(n + 1)), TRACK_FLOOR):
+65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
+floor(log2(n + 2^j)), TRACK_FLOOR), BLOCK_LOG2 and EST_W being those of the window:
 
 .. code-block:: text
 
@@ -900,8 +931,13 @@ channel in each mode's context, and n counts the updates since the group entered
    d'(m)  = X'(m) >>> 8,   frac'(m) = X'(m) mod 256
 
 The loop gain halves each time the update count doubles, down to the floor, which keeps slow drift
-tracked. The leakage holds the group mean of d at zero, and the clamp test is the anti-windup. frac is
-kept when d' is presented to the write port, even if the port then drops the write.
+tracked. The count starts as though the tracker had already averaged the 2^j windows of one
+acquisition block, because the error that acquisition leaves is smaller than the error of the
+tracker's first windows. Starting from n + 1 instead, the first updates replaced that estimate by
+the noise of a single recursion length. The leakage holds the group mean of d at zero, and the clamp
+test is the anti-windup. The frac(m) of write-back i (Write-backs and events) is kept at edge
+E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
+the mode taken on slot n clears the fractions at edge n + 1, after a fraction kept at that edge.
 
 Write-backs and events
 ----------------------
@@ -940,9 +976,11 @@ the read point of every tracker update of the group:
 
 - Every ``LEARN_PERIOD`` tracker updates of the group, each channel takes trend(m) = v(m) - last(m) and
   last(m) = v(m).
-- A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle and
-  abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. At the
-  landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
+- A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle,
+  the group's last tracker update used s = TRACK_FLOOR (its *settled* flag), and
+  abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. The
+  settled flag of a group is taken at each of its tracker updates and cleared by a mode switch or a
+  calibration reset. At the landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
 - On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
   obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1510, 65535)
   at that read point, and goes idle.

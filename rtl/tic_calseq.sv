@@ -89,6 +89,7 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] acquire_d;
   logic [GROUPS-1:0] acquire_q;
+  logic [GROUPS-1:0] window_sum_q;  // the group is in TRACK and its bank sums each window
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a pass clear or its landing
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
   logic [GROUPS-1:0] pass_accepted;
@@ -120,8 +121,12 @@ module tic_calseq
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
+  logic [4:0] track_prior_q;  // j, the windows of one acquisition block as a power of two
+  logic [GROUPS-1:0] track_settled;  // the gain shift has reached TRACK_FLOOR
   og_shift_t [GROUPS-1:0] offset_shift;
   og_shift_t [GROUPS-1:0] gain_shift;
+  og_scale_t [GROUPS-1:0] offset_scale;
+  og_scale_t [GROUPS-1:0] gain_scale;
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -133,6 +138,17 @@ module tic_calseq
   estimate_t [LANES-1:0] acq_est_q;
 
   assign cfg = window_i.cfg;
+
+  // The ended window's registers are held from its end through its schedule, so j is taken a cycle
+  // late and the read point starts from a register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_prior_q <= '0;
+    end else begin
+      track_prior_q <= (cfg.block_log2 > cfg.window_log2) ? cfg.block_log2 - cfg.window_log2 : '0;
+    end
+  end
+
   assign mode = ctx_status_i.mode;
   assign groups_present = (mode == MODE_DUAL) ? '1 : GROUPS'(1);
 
@@ -141,25 +157,28 @@ module tic_calseq
     return lane_mode == MODE_DUAL && lane >= HALF_LANES;
   endfunction
 
-  // s = min(init + floor(log2(n + 1)), floor)
+  // s = min(init + floor(log2(n + 2^j)), floor), j = max(b - w, 0)
   function automatic logic [4:0] track_gain_shift(input track_count_t count, input logic [4:0] init,
-                                                  input logic [4:0] floor_shift);
-    logic [TRACK_COUNT_W:0] next;
+                                                  input logic [4:0] floor_shift,
+                                                  input logic [4:0] prior);
+    logic [TRACK_COUNT_W+1:0] next;
     logic [5:0] shift;
-    next  = {1'b0, count} + 1'b1;
+    next  = {2'b0, count} + ((TRACK_COUNT_W + 2)'(1) << prior);
     shift = {1'b0, init};
-    for (int b = 1; b <= TRACK_COUNT_W; b++) begin
-      if (next >= (TRACK_COUNT_W + 1)'(1 << b)) begin
+    for (int b = 1; b <= TRACK_COUNT_W + 1; b++) begin
+      if (next >= (TRACK_COUNT_W + 2)'(1) << b) begin
         shift = {1'b0, init} + 6'(b);
       end
     end
     return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
   endfunction
 
-  // min(floor(log2(n + 1)), ramp) for a loop count n
-  function automatic logic [3:0] og_ramp_shift(input count_t count, input logic [3:0] ramp);
+  // Loop shift max(shift, min(l, ramp)) for a loop count n, with l = bitlen(n + 1) - 1
+  function automatic og_shift_t og_ramp_shift(input count_t count, input logic [3:0] shift,
+                                              input logic [3:0] ramp);
     logic [COUNT_W:0] next;
     logic [4:0] halvings;
+    logic [3:0] level;
     next = {1'b0, count} + 1'b1;
     halvings = '0;
     for (int b = 1; b <= COUNT_W; b++) begin
@@ -167,7 +186,28 @@ module tic_calseq
         halvings = 5'(b);
       end
     end
-    return (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
+    level = (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
+    return OG_SHIFT_W'((level > shift) ? level : shift);
+  endfunction
+
+  // Loop scale 512 - F, F being the 8 bits of n + 1 below its leading one while shift <= l < ramp
+  function automatic og_scale_t og_ramp_scale(input count_t count, input logic [3:0] shift,
+                                              input logic [3:0] ramp);
+    logic [COUNT_W:0] next;
+    logic [4:0] halvings;
+    logic [7:0] below;
+    next = {1'b0, count} + 1'b1;
+    halvings = '0;
+    for (int b = 1; b <= COUNT_W; b++) begin
+      if (next[b]) begin
+        halvings = 5'(b);
+      end
+    end
+    below = 8'({next, 8'd0} >> halvings);
+    if (halvings < {1'b0, shift} || halvings >= {1'b0, ramp}) begin
+      below = '0;
+    end
+    return og_scale_t'(1 << OG_SCALE_LOG2) - og_scale_t'(below);
   endfunction
 
   // SCHEDULE COUNTER
@@ -218,13 +258,14 @@ module tic_calseq
                    state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
-                   msd_i.count[g] >= ELIG_COUNT_W'(1 << ((cfg.beta_k + 5'd2 > 5'd17) ?
-                                                          5'd17 : cfg.beta_k + 5'd2));
-      track_shift[g] = track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor);
-      offset_shift[g] = OG_SHIFT_W'(cfg.offset_shift) +
-          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
-      gain_shift[g] = OG_SHIFT_W'(cfg.gain_shift) +
-          OG_SHIFT_W'(og_ramp_shift(og_count_q[mode][g], cfg.og_ramp));
+                   msd_i.count[g] >= ELIG_COUNT_W'(1) << (cfg.window_log2 - 5'd1);
+      track_shift[g] =
+          track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor, track_prior_q);
+      track_settled[g] = track_shift[g] == cfg.track_floor;
+      offset_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
+      gain_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
+      offset_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
+      gain_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
     end
   end
 
@@ -262,6 +303,8 @@ module tic_calseq
     og_run_o.mode         = mode;
     og_run_o.offset_shift = offset_shift;
     og_run_o.gain_shift   = gain_shift;
+    og_run_o.offset_scale = offset_scale;
+    og_run_o.gain_scale   = gain_scale;
     og_run_o.offset_frac  = offset_frac_q[mode];
     og_run_o.gain_frac    = gain_frac_q[mode];
 
@@ -388,20 +431,21 @@ module tic_calseq
   assign track_req_event = at_event && !acquire_req && track_q != '0;
 
   always_comb begin
-    auto_event_o              = '0;
-    auto_event_o.acquire      = acquire_req;
-    auto_event_o.track        = track_req_event;
-    auto_event_o.groups       = acquire_req ? acquire_group : track_q;
-    auto_event_o.code         = solve_hold_q.code;
-    auto_event_o.base         = solve_hold_q.base;
-    auto_event_o.gen          = window_i.gen;
-    auto_event_o.enable       = cfg.enable;
-    auto_event_o.est_ref      = cfg.est_ref;
-    auto_event_o.threshold    = cfg.trim_threshold;
-    auto_event_o.learn        = at_read && track_d != '0;
-    auto_event_o.learn_groups = track_d;
-    auto_event_o.learn_period = cfg.learn_period;
-    auto_event_o.learn_shift  = cfg.learn_shift;
+    auto_event_o               = '0;
+    auto_event_o.acquire       = acquire_req;
+    auto_event_o.track         = track_req_event;
+    auto_event_o.groups        = acquire_req ? acquire_group : track_q;
+    auto_event_o.code          = solve_hold_q.code;
+    auto_event_o.base          = solve_hold_q.base;
+    auto_event_o.gen           = window_i.gen;
+    auto_event_o.enable        = cfg.enable;
+    auto_event_o.est_ref       = cfg.est_ref;
+    auto_event_o.threshold     = cfg.trim_threshold;
+    auto_event_o.learn         = at_read && track_d != '0;
+    auto_event_o.learn_groups  = track_d;
+    auto_event_o.learn_settled = track_settled;
+    auto_event_o.learn_period  = cfg.learn_period;
+    auto_event_o.learn_shift   = cfg.learn_shift;
   end
 
   assign loop_commit_o = at_event && (loops_q != '0 || (track_q & track_hold_q.valid) != '0);
@@ -645,8 +689,19 @@ module tic_calseq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_sum_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        window_sum_q[g] <= state_q[mode][g] == CAL_TRACK;
+      end
+    end
+  end
+
   assign msd_ctrl_o.clear   = clear_q;
   assign msd_ctrl_o.acquire = acquire_q;
+  assign msd_ctrl_o.track   = window_sum_q;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin

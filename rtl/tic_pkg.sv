@@ -438,6 +438,7 @@ package tic_pkg;
   typedef struct packed {
     logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
     logic [GROUPS-1:0] acquire;  // level, the group collects a pass, block mode unless RECURSIVE
+    logic [GROUPS-1:0] track;  // level, window mode: C is cleared at every window start
   } msd_ctrl_t;
 
   // Committed mean and power
@@ -454,11 +455,14 @@ package tic_pkg;
   localparam int unsigned WIN_MEAN_LOW_W = 16;
   localparam int unsigned WIN_POWER_LOW_W = 24;
   localparam int unsigned OG_FRAC_W = 16;  // fraction bits kept below o and g
-  localparam int unsigned OG_SHIFT_W = 5;  // so and gs, up to 30
+  localparam int unsigned OG_SHIFT_W = 5;  // so and gs, up to 15
+  localparam int unsigned OG_SCALE_W = 10;  // r, 257 to 512
+  localparam int unsigned OG_SCALE_LOG2 = 9;
 
   typedef logic [WIN_COUNT_W-1:0] win_count_t;
   typedef logic signed [OG_FRAC_W-1:0] og_frac_t;
   typedef logic [OG_SHIFT_W-1:0] og_shift_t;
+  typedef logic [OG_SCALE_W-1:0] og_scale_t;
 
   typedef struct packed {
     logic signed [WIN_MEAN_W-WIN_MEAN_LOW_W-1:0] high;
@@ -486,6 +490,8 @@ package tic_pkg;
     mode_e                  mode;
     og_shift_t [GROUPS-1:0] offset_shift;  // so
     og_shift_t [GROUPS-1:0] gain_shift;    // gs
+    og_scale_t [GROUPS-1:0] offset_scale;  // ro
+    og_scale_t [GROUPS-1:0] gain_scale;    // rg
     og_frac_t [LANES-1:0]   offset_frac;
     og_frac_t [LANES-1:0]   gain_frac;
   } og_run_t;
@@ -514,6 +520,7 @@ package tic_pkg;
     logic [15:0]              threshold;
     logic                     learn;        // tracker update of the groups in learn_groups
     logic [GROUPS-1:0]        learn_groups;
+    logic [GROUPS-1:0]        learn_settled;  // the update's gain shift is TRACK_FLOOR
     logic [7:0]               learn_period;
     logic [3:0]               learn_shift;
   } auto_event_t;
