@@ -34,7 +34,7 @@ Targets missed
   on Gaussian input to learn the steps sooner (doc/estimator.rst, Step learning).
 - A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp over
   2^16 frames left, ``track_drift_single`` 5). At TRACK_FLOOR 7 the same ramp is followed (worst lag
-  0.00058 Ts, spurs -80.9 dBc, ``track_drift_single`` 5 with ``+TRACK_FLOOR=7``). The reset value stays
+  0.00062 Ts, spurs -80.9 dBc, ``track_drift_single`` 5 with ``+TRACK_FLOOR=7``). The reset value stays
   at 12 because the spur runs at 7 were measured on three seeds only, so the reset settings follow a
   drift of about 2^-12 of the tracker's error per window.
 - Corrector accuracy with skews spread over the whole digital range of plus or minus 0.03 Ts misses

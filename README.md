@@ -118,11 +118,11 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
 | Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | large build met in 34 of 40 runs (single seeds 2 and 6 at -66.9 and -58.1 dBc, dual seeds 2, 10, 12 and 20 at -59.9 to -61.6 dBc); small build met in 38 of 40 (single seed 10 at -59.7 dBc, dual seed 20 at -69.8 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0050 Ts (K = 4), 0.0056 (K = 8), 0.0056 to 0.0067 (K = 16), 0.0206 Ts (K = 32); held from 196,608 to 933,888 frames at K = 4 to 16 | `make test` (cal_rmse_single, cal_rmse_dual), `make rmse-long` (known issue) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0050 (K = 8), 0.0046 to 0.0050 (K = 16), 0.0213 Ts (K = 32); the block's own estimate 0.0095, 0.0076, 0.0064 to 0.0097 and 0.0213 Ts | `make test` (cal_rmse_single, cal_rmse_dual), `make rmse-long` (known issue) |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -73.5 to -82.0 dBc in every case, and -79.5 to -81.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
 | Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; small build -76.0 to -86.0 dBc after every corner, large single-input run -70.5 dBc or better, large dual-input run -69.6 dBc after the noise-only corner | `make test` (cal_corners_single, cal_corners_dual, known issue for large dual) |
-| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.4 to 0.5 of the nominal error after three events) | `make test` (track_learn_single, track_learn_dual) |
-| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00058 Ts at TRACK_FLOOR 7, -80.9 dBc; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual) |
+| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps | `make test` (track_learn_single, track_learn_dual) |
+| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00062 Ts at TRACK_FLOOR 7, -80.9 dBc; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual) |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured (hierarchical synthesis of neither build finished); every unit timed alone meets, worst tic_trim large +139.8 ps; last whole-top figure -137.1 ps (small, flat, before the split-carry accumulators) | `make synth-small TOP=<unit>`, `make synth` (known issue) |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
