@@ -544,7 +544,7 @@ came in the first 71 updates), each landing added the step error of its channel,
 armed while the channels still moved.
 
 With the count starting at 2^j the residual of the block lies 20% (K = 4) and 24% (K = 8) above the
-tracker theory over seeds 1 to 6, and 6% below it at K = 16 (seed 1). At K = 32 (seed 1) it is
+tracker theory over seeds 1 to 6, and 7% below it at K = 16 (seed 1). At K = 32 (seed 1) it is
 unchanged at 0.0213 Ts, 2.9 times the theory, and it stays there with tracking events turned off
 (``+TRIM_THRESHOLD=31457``). That error does not come from the start of tracking. It sits in the
 slowest spatial modes, a bow across the ring with its ends at channels 31 and 0 and about 0.017 Ts
