@@ -11,7 +11,8 @@ Targets missed
 - Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings
   (``cal_spurs_single``, ``cal_spurs_dual``). Every small run meets it (worst -79.1 dBc, dual seed 20).
   The large build misses in single seeds 2 and 6 (-66.8, -58.1 dBc) and dual seeds 2, 10, 12 and 20
-  (-61.6, -65.6, -61.4, -65.6 dBc). Since the offset and gain loops average with a gain near
+  (-61.6, -65.6, -61.4, -65.6 dBc, measured with a clamp of each gain step in place of the group
+  gain limit, and not yet repeated). Since the offset and gain loops average with a gain near
   1/(n + 1), the offsets of these runs end within 0.2 LSB RMS of the truth and the gains within 3e-5,
   and what is left is a sampling error of 9e-4 to 6e-3 Ts RMS, all of it in spatial mode round(2 f K)
   (2, 5, 1, 4, 1 and 4). Each of these tones lies within 0.025 fs/(2K) of a multiple of fs/(2K). Single
@@ -65,6 +66,10 @@ Failing tests
 - ``cal_corners_dual`` large 1: nothing moves while a corner fails qualification, but the spurs after
   the noise-only corner reach -69.6 dBc against -70 dBc (image spur), so the loops have not yet removed
   what the corner's windows left. The other corners and the single-input run meet the target.
+- ``cal_corners_single`` large 1: after the loop schedule change, with a clamp of each gain step in
+  place of the group gain limit, the spurs after corners 0, 1 and 2 reach -69.2, -69.6 and -69.8 dBc
+  against -70 dBc (design and model agree). The run has not been repeated with the group gain limit.
+  The gain floor is 2^-9 at the reset settings, where the halving schedule had 2^-10.
 - ``audit_accept`` large 1: in 200 windows the test finds no tracker update with d of its lane above
   TRIM_THRESHOLD, because tracking events pull d back under the threshold first, so its acceptance cases
   do not run. The scoreboard shows no mismatch. The small runs pass.
