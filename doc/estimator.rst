@@ -556,7 +556,8 @@ windows the gains took up to 6% of that pattern, and from then on the check pass
 which the tone's pattern cancelled the gain error. Half of the windows failed, the loops saw almost no
 error on the others, and the gains stayed 6% off, so acquisition placed the trims 0.08 Ts off and the
 worst spur was -23.9 dBc. The halving schedule had escaped this seed with 479 ppm of gain error
-(-69.8 dBc). We therefore limit a gain step to 2^-7 per window. The gains then settle on the average of
+(-69.8 dBc). We therefore lower the gain loop of a group until no gain step exceeds 2^-7 per window.
+The gains then settle on the average of
 the pattern, with 139 ppm RMS left in group 1 and a worst spur of -79.1 dBc. A 2% mismatch takes at
 least three windows to remove, well within the 16 settling windows before the first pass.
 

@@ -752,9 +752,10 @@ its offset and of its gain in each mode's context, because the late steps are fa
    o'(c)  = (X(c) + 2^15) >>> 16,      fo'(c) = X(c) - o'(c) 2^16
 
    Pm     = (sum_c M2(c)) >> kappa,    lambda = position of the leading one of Pm
-   f(c)   = M2(c) - Pm,                h = lambda + gs - 33
+   f(c)   = M2(c) - Pm,                D = max_c abs(f(c))
+   h      = max(lambda + gs, bitlen(D) + 6) - 33
    q(c)   = (f(c) rg) >>> (h + 9)  when h >= -9,   (f(c) rg) << -(h + 9)  otherwise
-   dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^27, 2^27)
+   dg(c)  = clamp(-q(c) - ((sum_c g(c)) << (12 - kappa)), -2^33, 2^33)
    Y(c)   = clamp(g(c) 2^16 + fg(c) + dg(c), -32768 x 2^16, 32767 x 2^16)
    g'(c)  = (Y(c) + 2^15) >>> 16,      fg'(c) = Y(c) - g'(c) 2^16
 
@@ -762,10 +763,13 @@ fo and fg are 16-bit signed. The written values are rounded to nearest and the f
 remainder, so no rounding bias builds up. The offset loop drives every channel's mean to the group mean
 and the gain loop every channel's power to the group mean power, with the inverse of the mean power
 taken as a power of two. The second term of each update is the common-mode leakage, 2^-4 of the group
-mean of o or g per window, so the group means stay at zero. A gain moves by at most 2^-7 per window.
-The first windows of the ramp would otherwise write most of a tone's channel power pattern into the
-gains, and near the band that the variance-spread check refuses, such a gain error makes the check
-pass mainly the windows in which the tone's pattern cancels it, so the loop stops short. When Pm is zero the gains and their
+mean of o or g per window, so the group means stay at zero. The second term of the maximum in h
+lowers the gain loop of the whole group by powers of two until abs(q(c)) is at most 2^27 in every
+channel, so no gain moves by more than 2^-7 in one window. The first windows of the ramp would
+otherwise write most of a tone's channel power pattern into the gains, and near the band that the
+variance-spread check refuses, such a gain error makes the check pass mainly the windows in which the
+tone's pattern cancels it, so the loop stops short. Lowering the gain of the group, rather than
+clamping each step, keeps the sum of the steps and so the group mean. When Pm is zero the gains and their
 fractions are left as they are. The fraction of write-back i (Write-backs and events) is stored at edge
 E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
 the mode taken on slot n clears the fractions at edge n + 1, after a fraction stored at that edge.
