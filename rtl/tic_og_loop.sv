@@ -27,6 +27,7 @@ module tic_og_loop
   localparam int unsigned SCALE_COUNT = LANES + 3;
   localparam int unsigned MEAN_COUNT = LANES + 4;
   localparam int unsigned NORM_COUNT = LANES + 5;
+  localparam int unsigned LIMIT_COUNT = LANES + 6;
   localparam int unsigned LANE_COUNT = LANES + 2;
   localparam int unsigned LANE_STAGES = 13;
   localparam int unsigned LAST_COUNT = LANE_COUNT + LANES + LANE_STAGES - 1;
@@ -63,7 +64,8 @@ module tic_og_loop
   localparam int unsigned LEAK_O_W = SUM_O_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAK_G_W = SUM_G_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAD_W = $clog2(M2_W);
-  localparam int unsigned NORM_W = 7;  // lambda + gs
+  localparam int unsigned NORM_W = 7;  // h + 33
+  localparam int unsigned GAIN_LIMIT_BASE = 6;  // keeps q(c) within +-2^27, a gain step of 2^-7
   localparam int unsigned E_W = M1_W + 1;
   localparam int unsigned F_W = M2_W + 1;
   localparam int unsigned F_LOW_W = WIN_POWER_LOW_W;
@@ -74,7 +76,7 @@ module tic_og_loop
   localparam int unsigned Q_SAT_W = GAIN_NORM + 2;
   localparam int unsigned R_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
   localparam int unsigned R_LOW_W = R_W / 2;
-  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped
+  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped to +-2^32
   localparam int unsigned SPLIT_W = OG_FRAC_W;  // low half of X(c) and Y(c)
   localparam int unsigned BASE_O_W = OFFSET_W + OG_FRAC_W;
   localparam int unsigned BL_W = BASE_O_W + 1;
@@ -114,8 +116,7 @@ module tic_og_loop
       -(gain_sum_t'(1) <<< (GAIN_W - 1 + OG_FRAC_W)) + gain_sum_t'(1 << (OG_FRAC_W - 1));
   localparam q_sat_t Q_SAT_MAX = {1'b0, {(Q_SAT_W - 1) {1'b1}}};
   localparam q_sat_t Q_SAT_MIN = {1'b1, {(Q_SAT_W - 1) {1'b0}}};
-  localparam int unsigned GAIN_STEP_LOG2 = 27;  // dg within +-2^27, a gain step of 2^-7
-  localparam rc_t RC_MAX = rc_t'(1) <<< GAIN_STEP_LOG2;
+  localparam rc_t RC_MAX = rc_t'(1) <<< (GAIN_NORM - 1);
   localparam rc_t RC_MIN = -RC_MAX;
 
   // CONTROL
@@ -273,6 +274,8 @@ module tic_og_loop
   logic        [  GROUPS-1:0]                        sum_power_carry_q;
   sum_offset_t [  GROUPS-1:0]                        sum_offset_q;
   sum_gain_t   [  GROUPS-1:0]                        sum_gain_q;
+  logic        [  GROUPS-1:0][      WIN_POWER_W-1:0] power_max_q;
+  logic        [  GROUPS-1:0][      WIN_POWER_W-1:0] power_min_q;
   logic        [SUM1_LOW_W:0]                        mean_low_next;
   logic        [SUM2_LOW_W:0]                        power_low_next;
 
@@ -291,7 +294,15 @@ module tic_og_loop
       sum_power_carry_q <= '0;
       sum_offset_q      <= '0;
       sum_gain_q        <= '0;
+      power_max_q       <= '0;
+      power_min_q       <= '1;
     end else if (resolved_sum_q) begin
+      if (resolved_power_q > power_max_q[stage_group_q[ST_RESOLVE]]) begin
+        power_max_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+      end
+      if (resolved_power_q < power_min_q[stage_group_q[ST_RESOLVE]]) begin
+        power_min_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+      end
       sum_mean_low_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W-1:0];
       sum_mean_carry_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W];
       sum_mean_high_q[stage_group_q[ST_RESOLVE]] <= sum_mean_high_q[stage_group_q[ST_RESOLVE]] +
@@ -326,13 +337,20 @@ module tic_og_loop
   m2_t           [GROUPS-1:0]                       power_avg_q;  // Pm
   leak_offset_t  [GROUPS-1:0]                       leak_offset_q;
   leak_gain_t    [GROUPS-1:0]                       leak_gain_q;
-  logic          [GROUPS-1:0][          NORM_W-1:0] norm_shift_q;  // lambda + gs
+  logic          [GROUPS-1:0][          NORM_W-1:0] norm_shift_q;  // h + 33
+  m2_t           [GROUPS-1:0]                       scaled_max_q;
+  m2_t           [GROUPS-1:0]                       scaled_min_q;
+  m2_t           [GROUPS-1:0]                       dev_above_q;  // largest M2(c) - Pm
+  m2_t           [GROUPS-1:0]                       dev_below_q;  // largest Pm - M2(c)
+  logic          [GROUPS-1:0][          NORM_W-1:0] limit_shift;  // bitlen(D) + 6
   logic          [GROUPS-1:0]                       power_zero_q;
   scaled1_wide_t [GROUPS-1:0]                       scaled_mean_wide;
   logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_power_wide;
   scaled1_t      [GROUPS-1:0]                       mean_avg_wide;
   logic          [GROUPS-1:0][       SCALED2_W-1:0] power_avg_wide;
   logic          [GROUPS-1:0][          LEAD_W-1:0] lead;
+  logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_max_wide;
+  logic          [GROUPS-1:0][SUM2_W+SCALE_MAX-1:0] scaled_min_wide;
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -340,10 +358,16 @@ module tic_og_loop
       scaled_power_wide[group] = (SUM2_W + SCALE_MAX)'(total_power_q[group]) << up_q[group];
       mean_avg_wide[group] = scaled_mean_q[group] >>> kappa;
       power_avg_wide[group] = scaled_power_q[group] >> kappa;
+      scaled_max_wide[group] = (SUM2_W + SCALE_MAX)'(power_max_q[group]) << up_q[group];
+      scaled_min_wide[group] = (SUM2_W + SCALE_MAX)'(power_min_q[group]) << up_q[group];
       lead[group] = '0;
+      limit_shift[group] = NORM_W'(GAIN_LIMIT_BASE);
       for (int unsigned position = 0; position < M2_W; position++) begin
         if (power_avg_q[group][position]) begin
           lead[group] = LEAD_W'(position);
+        end
+        if (dev_above_q[group][position] || dev_below_q[group][position]) begin
+          limit_shift[group] = NORM_W'(position + 1 + GAIN_LIMIT_BASE);
         end
       end
     end
@@ -364,6 +388,8 @@ module tic_og_loop
       if (busy_q && count_q == phase_t'(SCALE_COUNT)) begin
         scaled_mean_q[group]  <= scaled_mean_wide[group][SCALED1_W-1:0];
         scaled_power_q[group] <= scaled_power_wide[group][SCALED2_W-1:0];
+        scaled_max_q[group]   <= scaled_max_wide[group][M2_W-1:0];
+        scaled_min_q[group]   <= scaled_min_wide[group][M2_W-1:0];
       end
       if (busy_q && count_q == phase_t'(MEAN_COUNT)) begin
         mean_avg_q[group]    <= mean_avg_wide[group][M1_W-1:0];
@@ -374,6 +400,11 @@ module tic_og_loop
       if (busy_q && count_q == phase_t'(NORM_COUNT)) begin
         norm_shift_q[group] <= NORM_W'(lead[group]) + NORM_W'(gain_shift_q[group]);
         power_zero_q[group] <= power_avg_q[group] == '0;
+        dev_above_q[group]  <= scaled_max_q[group] - power_avg_q[group];
+        dev_below_q[group]  <= power_avg_q[group] - scaled_min_q[group];
+      end
+      if (busy_q && count_q == phase_t'(LIMIT_COUNT) && limit_shift[group] > norm_shift_q[group]) begin
+        norm_shift_q[group] <= limit_shift[group];
       end
     end
   end
@@ -461,6 +492,8 @@ module tic_og_loop
       offset_clamped = offset_sum_q;
     end
 
+    // Clamping -dg to +-2^32 rather than 2^33 gives the same Y(c) after its own clamp, because
+    // g 2^16 + fg lies within +-(2^31 + 2^15).
     if (gain_neg_q > R_W'(RC_MAX)) begin
       gain_neg_clamp = RC_MAX;
     end else if (gain_neg_q < R_W'(RC_MIN)) begin
