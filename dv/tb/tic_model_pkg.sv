@@ -1647,9 +1647,15 @@ package tic_model_pkg;
       int k_size = k_of(w.mode);
       int kappa = $clog2(k_size);
       int scale = 16 - bitlen(w.eligible[g] - 1);
-      int ramp = bitlen(longint'(loop_count[w.mode][g]) + 1) - 1;
-      int offset_shift = w.cfg.offset_shift + ((ramp < w.cfg.og_ramp) ? ramp : w.cfg.og_ramp);
-      int gain_shift = w.cfg.gain_shift + ((ramp < w.cfg.og_ramp) ? ramp : w.cfg.og_ramp);
+      longint count = longint'(loop_count[w.mode][g]) + 1;
+      int level = bitlen(count) - 1;
+      int ramp = (level < w.cfg.og_ramp) ? level : w.cfg.og_ramp;
+      longint below = ((count - (64'sd1 <<< level)) <<< 8) >>> level;  // F, 8 bits below the lead
+      int offset_shift = (w.cfg.offset_shift > ramp) ? w.cfg.offset_shift : ramp;
+      int gain_shift = (w.cfg.gain_shift > ramp) ? w.cfg.gain_shift : ramp;
+      bit falling = level < w.cfg.og_ramp;
+      longint offset_scale = (falling && w.cfg.offset_shift <= level) ? 512 - below : 512;
+      longint gain_scale = (falling && w.cfg.gain_shift <= level) ? 512 - below : 512;
       longint mean[M];
       longint power[M];
       longint sum_mean = 0;
@@ -1672,7 +1678,8 @@ package tic_model_pkg;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
         longint deviation = mean[l] - (sum_mean >>> kappa);
-        longint step_o = (deviation >>> offset_shift) - (sum_o <<< (12 - kappa));
+        longint step_o = ((deviation * offset_scale) >>> (offset_shift + 9)) -
+            (sum_o <<< (12 - kappa));
         longint x = clamp_long(
             (longint'(work[mode].offset[l]) <<< 16) + longint'(offset_frac[mode][l]) + step_o,
             -(64'sd2048 <<< 16),
@@ -1684,10 +1691,10 @@ package tic_model_pkg;
         schedule_write(w, w.last + WRITE_EDGE + longint'(l), l, 0, int'(offset_next), 1,
                        int'(x - (offset_next <<< 16)));
         if (mean_power != 0) begin
-          longint f = power[l] - mean_power;
-          longint q = (h >= 0) ? (f >>> h) : (f <<< (-h));
+          longint f = (power[l] - mean_power) * gain_scale;
+          longint q = (h >= -9) ? (f >>> (h + 9)) : (f <<< (-(h + 9)));
           longint step_g = clamp_long(
-              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 33), 64'sd1 <<< 33
+              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 27), 64'sd1 <<< 27
           );
           longint y = clamp_long(
               (gain_next <<< 16) + gain_fraction + step_g, -(64'sd32768 <<< 16), 64'sd32767 <<< 16
@@ -1702,14 +1709,16 @@ package tic_model_pkg;
       end
       if (verbose)
         $display(
-            "[MODEL] window %0d..%0d group %0d: loops on N %0d, count %0d, shifts %0d/%0d",
+            "[MODEL] window %0d..%0d group %0d: loops on N %0d, count %0d, shifts %0d/%0d, scales %0d/%0d",
             w.first,
             w.last,
             g,
             w.eligible[g],
             loop_count[w.mode][g],
             offset_shift,
-            gain_shift
+            gain_shift,
+            offset_scale,
+            gain_scale
         );
     endfunction
 

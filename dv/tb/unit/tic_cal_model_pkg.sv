@@ -280,7 +280,9 @@ package tic_cal_model_pkg;
       for (int unsigned c = 0; c < ways; c++) begin
         int unsigned lane = base + c;
         wide_t e = m1[c] - (sum_m1 >>> kappa);
-        wide_t offset_step = (e >>> request.offset_shift[g]) - sum_o * (wide_t'(1) << (12 - kappa));
+        wide_t ro = wide_t'(request.offset_scale[g]);
+        wide_t offset_step = ((e * ro) >>> (request.offset_shift[g] + 9)) -
+            sum_o * (wide_t'(1) << (12 - kappa));
         wide_t x = clamp(
             wide_t'(work[lane].offset) * 65536 + wide_t'(request.offset_frac[lane]) + offset_step,
             -2048 * 65536,
@@ -293,10 +295,10 @@ package tic_cal_model_pkg;
         result.offset[lane] = offset_t'(offset_new);
         result.offset_frac[lane] = og_frac_t'(x - offset_new * 65536);
         if (power_mean != 0) begin
-          wide_t f = m2[c] - power_mean;
-          wide_t q = h >= 0 ? f >>> h : f * (wide_t'(1) << -h);
+          wide_t f = (m2[c] - power_mean) * wide_t'(request.gain_scale[g]);
+          wide_t q = h >= -9 ? f >>> (h + 9) : f * (wide_t'(1) << -(h + 9));
           wide_t gain_step = clamp(
-              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 33), wide_t'(1) << 33
+              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 27), wide_t'(1) << 27
           );
           wide_t y = clamp(
               wide_t'(work[lane].gain) * 65536 + wide_t'(request.gain_frac[lane]) + gain_step,
