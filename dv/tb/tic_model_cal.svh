@@ -65,6 +65,12 @@ typedef enum int {
 } seq_phase_e;
 
 typedef enum int {
+  BANK_RECURSIVE = 0,
+  BANK_BLOCK = 1,
+  BANK_WINDOW = 2  // C and the count cleared at every window start
+} bank_mode_e;
+
+typedef enum int {
   LEARN_IDLE = 0,
   LEARN_ARMED = 1,
   LEARN_COUNTING = 2
@@ -248,10 +254,11 @@ class tic_est_slot;
   longint n;
   int mode;
   bit restart;
+  bit window_start;
   bit clear[2];  // sequencer clear of the group at this window start
   bit eligible[2];
   int beta_k;
-  bit block[2];  // block-mode MSD bank of the group, as its window set it
+  bank_mode_e bank[2];  // MSD bank mode of the group, as its window set it
   int block_log2;
   int z[M];
   longint u[M][3];
@@ -265,7 +272,7 @@ class tic_window;
   int mode;
   int gen;
   bit ended;
-  bit block[2];  // MSD bank mode of the group, fixed when the first slot is at the tap
+  bank_mode_e bank[2];  // MSD bank mode of the group, fixed when the first slot is at the tap
 
   // ungated sums
   longint sum_c1[2];
@@ -321,7 +328,7 @@ class tic_window;
       solve_range[g] = 0;
       solve_rail[g] = 0;
       solve_clamps[g] = 0;
-      block[g] = 0;
+      bank[g] = BANK_RECURSIVE;
     end
     foreach (sum_z[l]) begin
       sum_z[l] = 0;
@@ -409,8 +416,9 @@ function automatic bit solve_group(longint c1[], int k_size, int ref_channel, lo
 endfunction
 
 // TRACKER
-// One update of one group from its committed state. c[L-1][c], p[c] are the group's channels in
-// order, skew and frac the read-point values. Returns 0 when SP or SC_1 is zero.
+// One update of one group from its committed window sums. c[L-1][c], p[c] are the group's
+// channels in order, p being W2, skew and frac the read-point values. Returns 0 when SP or SC_1 is
+// zero.
 function automatic bit track_group(longint c[3][], longint p[], int k_size, int weight[6],
                                    int filter[3], int shift, int skew[], int frac[],
                                    output int skew_next[], output int frac_next[]);

@@ -1425,8 +1425,8 @@ package tic_model_pkg;
       end
     endfunction
 
-    function void sequencer_clear(tic_est_slot e, int g);
-      int m = e.mode;
+    // C and the count of a group, live and committed
+    function void bank_clear(int m, int g);
       for (int c = 0; c < k_of(m); c++) begin
         int l = g * k_of(m) + c;
         for (int lag = 0; lag < 3; lag++) begin
@@ -1436,6 +1436,11 @@ package tic_model_pkg;
       end
       live_count[g] = 0;
       com_count[g]  = 0;
+    endfunction
+
+    function void sequencer_clear(tic_est_slot e, int g);
+      int m = e.mode;
+      bank_clear(m, g);
       // A landing after the tap of this window start binds its clear to a later window, so that
       // request stays pending.
       if (seq[m][g].clear_from <= e.n) begin
@@ -1472,11 +1477,15 @@ package tic_model_pkg;
         // The bank mode holds for the whole window, even when the sequencer moves on before the
         // estimators take its later slots.
         for (int g = 0; g < groups_of(t.mode); g++) begin
-          window.block[g] = seq[t.mode][g].state == SEQ_ACQUIRE && !window.cfg.recursive;
+          if (seq[t.mode][g].state == SEQ_TRACK) window.bank[g] = BANK_WINDOW;
+          else if (seq[t.mode][g].state == SEQ_ACQUIRE && !window.cfg.recursive)
+            window.bank[g] = BANK_BLOCK;
+          else window.bank[g] = BANK_RECURSIVE;
         end
       end
       e.beta_k = window.cfg.beta_k;
-      e.block = window.block;
+      e.bank = window.bank;
+      e.window_start = start;
       e.block_log2 = window.cfg.block_log2;
       e.z = t.z;
 
@@ -1529,9 +1538,12 @@ package tic_model_pkg;
       int k_size = k_of(e.mode);
       int k = e.beta_k;
       if (e.restart) restart_clear();
-      for (int g = 0; g < groups_of(e.mode); g++) if (e.clear[g]) sequencer_clear(e, g);
       for (int g = 0; g < groups_of(e.mode); g++) begin
-        bit block = e.block[g];
+        if (e.clear[g]) sequencer_clear(e, g);
+        else if (e.window_start && e.bank[g] == BANK_WINDOW) bank_clear(e.mode, g);
+      end
+      for (int g = 0; g < groups_of(e.mode); g++) begin
+        bank_mode_e bank = e.bank[g];
         if (!e.eligible[g]) continue;
         for (int c = 0; c < k_size; c++) begin
           int l = g * k_size + c;
@@ -1540,8 +1552,10 @@ package tic_model_pkg;
           live_a[l] = recursion_signed(live_a[l], z, k);
           check_accumulator(live_p[l], "P", l);
           for (int lag = 0; lag < 3; lag++) begin
-            if (!block) live_c[l][lag] = recursion_unsigned(live_c[l][lag], e.u[l][lag], k);
-            else if (live_count[g] < (64'sd1 <<< e.block_log2)) live_c[l][lag] += e.u[l][lag];
+            if (bank == BANK_RECURSIVE)
+              live_c[l][lag] = recursion_unsigned(live_c[l][lag], e.u[l][lag], k);
+            else if (bank == BANK_WINDOW || live_count[g] < (64'sd1 <<< e.block_log2))
+              live_c[l][lag] += e.u[l][lag];
             check_accumulator(live_c[l][lag], $sformatf("C_%0d", lag + 1), l);
           end
         end
@@ -1635,7 +1649,7 @@ package tic_model_pkg;
           end
           default: begin
             if (w.loops_ran[g] && !seq[w.mode][g].wait_clear &&
-                com_count[g] >= (64'sd1 <<< ((w.cfg.beta_k + 2 < 17) ? w.cfg.beta_k + 2 : 17)))
+                com_count[g] >= (64'sd1 <<< (w.cfg.window_log2 - 1)))
               track_update(w, g);
           end
         endcase
@@ -1807,7 +1821,7 @@ package tic_model_pkg;
       for (int ch = 0; ch < k_size; ch++) begin
         int l = g * k_size + ch;
         for (int lag = 0; lag < 3; lag++) c[lag][ch] = com_c[l][lag];
-        p[ch] = com_p[l];
+        p[ch] = w.gated_zz[l];
         skew[ch] = work[mode].skew[l];
         fraction[ch] = frac[mode][l];
       end
