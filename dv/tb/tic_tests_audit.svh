@@ -1201,11 +1201,12 @@ class tic_test_audit_accept extends tic_audit_test;
   endtask
 endclass
 
-// 7. TRACKER START AT THE SATURATED COUNT
-// The tracker runs once the committed count reaches 2^min(BETA_K + 2, 17). The count saturates at
-// 2^17, so with BETA_K of 15 and above the first update comes on the first qualified window whose
-// committed count is 2^17. SKEW is read between that decision and its write-backs, and again after
-// them, and the scoreboard holds both reads to the model.
+// 7. TRACKER START ON THE FIRST WINDOW SUM
+// In TRACK the MSD bank sums each window, and the tracker runs on a window with a committed count of
+// at least 2^(w - 1). BETA_K no longer delays the start, so the first update comes on the first
+// qualified window after the clear that starts tracking, whatever BETA_K. SKEW is read between that
+// decision and its write-backs, and again after them, and the scoreboard holds both reads to the
+// model.
 class tic_test_audit_track_start extends tic_audit_test;
   int beta;
 
@@ -1219,11 +1220,11 @@ class tic_test_audit_track_start extends tic_audit_test;
     bit [31:0] data;
     int earlier[LANES];
     int moved = 0;
+    int skipped = 0;
     longint needed;
-    longint count_before = -1;
+    longint window;
     tic_window update = null;
     void'($value$plusargs("BETA_K=%d", beta));
-    needed = longint'(1) << ((beta + 2 < 17) ? beta + 2 : 17);
     env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
     env.fe.noise_rms = 1.0;
     tone_inputs(1500.0);
@@ -1244,15 +1245,17 @@ class tic_test_audit_track_start extends tic_audit_test;
       wait_decisions(1);
       w = sb.model.last_decision;
       if (w.tracker_ran[0]) update = w;
-      else if (w.passed[0] && !sb.model.seq[0][0].wait_clear) count_before = sb.model.com_count[0];
+      else if (w.passed[0] && !sb.model.seq[0][0].wait_clear) skipped++;
     end
     check(update != null, $sformatf("a tracker update within 700 windows at BETA_K %0d", beta));
     if (update == null) return;
-    check(sb.model.com_count[0] >= needed && count_before < needed, $sformatf(
-          "first update on committed count %0d, the window before at %0d, 2^min(BETA_K + 2, 17) = %0d",
-          sb.model.com_count[0],
-          count_before,
-          needed
+    window = longint'(1) << update.cfg.window_log2;
+    needed = window >> 1;
+    check(update.eligible[0] >= needed && update.eligible[0] <= window && skipped == 0, $sformatf(
+          "first update on a window of %0d eligible slots (2^(w - 1) = %0d), %0d qualified windows before it",
+          update.eligible[0],
+          needed,
+          skipped
           ));
     check(slot_now() + 3 * LANES + 16 < update.last + WRITE_EDGE + 2 * LANES,
           "SKEW read before the window's skew write-backs");
