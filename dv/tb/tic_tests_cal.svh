@@ -155,6 +155,7 @@ class tic_tap_model extends tic_pin_listener;
   // Sequence
   local int settled[GROUPS];
   local bit block[GROUPS];
+  local bit summing[GROUPS];  // window mode of the MSD bank in TRACK
   local bit pass_active[GROUPS];
   local bit clear_armed[GROUPS];
   local longint clear_after[GROUPS];
@@ -215,6 +216,7 @@ class tic_tap_model extends tic_pin_listener;
       passes[g] = 0;
       settled[g] = 0;
       block[g] = 0;
+      summing[g] = 0;
       pass_active[g] = 0;
       clear_armed[g] = 0;
       awaiting_landing[g] = 0;
@@ -346,7 +348,8 @@ class tic_tap_model extends tic_pin_listener;
           gated_z[l] += value;
           gated_zz[l] += square;
           for (int i = 0; i < 3; i++) begin
-            if (!block[g]) msd_live[l][i] = cal_recurse(msd_live[l][i], term[i], beta_k);
+            if (summing[g]) msd_live[l][i] += term[i];
+            else if (!block[g]) msd_live[l][i] = cal_recurse(msd_live[l][i], term[i], beta_k);
             else if (count_live[g] < blocks) msd_live[l][i] += term[i];
           end
           power_live[l] = cal_recurse(power_live[l], square, beta_k);
@@ -367,6 +370,8 @@ class tic_tap_model extends tic_pin_listener;
           clear_group(g, next_block[g]);
           pass_active[g] = state[g] == 1;
         end
+        summing[g] = state[g] == 2;
+        if (summing[g]) clear_group(g, 0);
       end
       keep_state(record);
       window_start = n + 1;
