@@ -307,7 +307,7 @@ package tic_cal_model_pkg;
           wide_t f = (m2[c] - power_mean) * wide_t'(request.gain_scale[g]);
           wide_t q = h >= -9 ? f >>> (h + 9) : f * (wide_t'(1) << -(h + 9));
           wide_t gain_step = clamp(
-              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 33), wide_t'(1) << 33
+              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 27), wide_t'(1) << 27
           );
           wide_t y = clamp(
               wide_t'(work[lane].gain) * 65536 + wide_t'(request.gain_frac[lane]) + gain_step,
