@@ -1663,6 +1663,7 @@ package tic_model_pkg;
       longint sum_o = 0;
       longint sum_g = 0;
       longint mean_power;
+      longint largest = 0;
       int h;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
@@ -1674,7 +1675,16 @@ package tic_model_pkg;
         sum_g += longint'(work[mode].gain[l]);
       end
       mean_power = sum_power >> kappa;
-      h = bitlen(mean_power) - 1 + gain_shift - 33;
+
+      // The gain loop of the group is lowered until no step exceeds 2^27
+      for (int c = 0; c < k_size; c++) begin
+        longint f = power[g*k_size+c] - mean_power;
+        if (f < 0) f = -f;
+        if (f > largest) largest = f;
+      end
+      h = bitlen(mean_power) - 1 + gain_shift;
+      if (bitlen(largest) + 6 > h) h = bitlen(largest) + 6;
+      h -= 33;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
         longint deviation = mean[l] - (sum_mean >>> kappa);
@@ -1694,7 +1704,7 @@ package tic_model_pkg;
           longint f = (power[l] - mean_power) * gain_scale;
           longint q = (h >= -9) ? (f >>> (h + 9)) : (f <<< (-(h + 9)));
           longint step_g = clamp_long(
-              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 27), 64'sd1 <<< 27
+              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 33), 64'sd1 <<< 33
           );
           longint y = clamp_long(
               (gain_next <<< 16) + gain_fraction + step_g, -(64'sd32768 <<< 16), 64'sd32767 <<< 16

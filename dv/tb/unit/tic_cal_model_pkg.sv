@@ -258,6 +258,7 @@ package tic_cal_model_pkg;
       wide_t sum_o = 0;
       wide_t sum_g = 0;
       wide_t power_mean;
+      wide_t largest;
       int lambda;
       int h;
       if (!group_present(request.mode, request.groups, g)) continue;
@@ -274,7 +275,15 @@ package tic_cal_model_pkg;
       end
       power_mean = sum_m2 >>> kappa;
       lambda = int'(bitlen(power_mean)) - 1;
-      h = lambda + int'(request.gain_shift[g]) - 33;
+      largest = 0;
+      for (int unsigned c = 0; c < ways; c++) begin
+        wide_t deviation = m2[c] - power_mean;
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > largest) largest = deviation;
+      end
+      h = lambda + int'(request.gain_shift[g]);
+      if (int'(bitlen(largest)) + 6 > h) h = int'(bitlen(largest)) + 6;
+      h -= 33;
       result.gain_kept[g] = power_mean == 0;
 
       for (int unsigned c = 0; c < ways; c++) begin
@@ -298,7 +307,7 @@ package tic_cal_model_pkg;
           wide_t f = (m2[c] - power_mean) * wide_t'(request.gain_scale[g]);
           wide_t q = h >= -9 ? f >>> (h + 9) : f * (wide_t'(1) << -(h + 9));
           wide_t gain_step = clamp(
-              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 27), wide_t'(1) << 27
+              -q - sum_g * (wide_t'(1) << (12 - kappa)), -(wide_t'(1) << 33), wide_t'(1) << 33
           );
           wide_t y = clamp(
               wide_t'(work[lane].gain) * 65536 + wide_t'(request.gain_frac[lane]) + gain_step,
