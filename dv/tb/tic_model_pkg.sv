@@ -1718,7 +1718,7 @@ package tic_model_pkg;
           longint f = (power[l] - mean_power) * gain_scale;
           longint q = (h >= -9) ? (f >>> (h + 9)) : (f <<< (-(h + 9)));
           longint step_g = clamp_long(
-              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 27), 64'sd1 <<< 27
+              -q - (sum_g <<< (12 - kappa)), -(64'sd1 <<< 33), 64'sd1 <<< 33
           );
           longint y = clamp_long(
               (gain_next <<< 16) + gain_fraction + step_g, -(64'sd32768 <<< 16), 64'sd32767 <<< 16
