@@ -286,3 +286,37 @@ says. They are kept here so that every fix has its test.
        the decision, and a 48-bit shadow in simulation checks the split state every cycle.
      - Unit ``tic_msd_tb``, ``tic_offgain_tb``, ``snapshot_coherence``, unit synthesis (``make synth-small
        TOP=tic_msd``).
+   * - F6
+     - high
+     - Tone 0.12439 fs, five FFT bins below fs/8, small build (K = 8). Each channel's window mean carries
+       0.18 of the tone and turns a quarter turn per window, and a loop gain that halves in steps leaves
+       part of that pattern in the offsets at every step: 2.8 LSB RMS after 2^17 frames, an offset spur
+       at -59.7 dBc. At K = 4 the same tone sits just outside the variance-spread band, the first
+       windows wrote 6% gain errors, and the check then passed mainly windows that hid them.
+     - The loop gain falls linearly between powers of two and stays between 1 and 1.13 times
+       1/(n + 1), with max(SHIFT, l) in place of SHIFT + l, and the gain loop of a group is lowered
+       until no gain moves more than 2^-7 in a window.
+     - ``cal_spurs_single`` and ``cal_spurs_dual`` (all 40 small runs), ``og_loops``, ``og_drift``, unit
+       ``tic_offgain_tb``, ``make budget``.
+   * - F7
+     - high
+     - Large build, tones near a multiple of fs/(2K) on an FFT bin (single seeds 2 and 6, dual seeds 2
+       and 12). Each pair's MSD and each channel's power carry a ripple at 2fK cycles per slot, which the
+       recursion leaves at about 2^-BETA_K / (2 pi delta), and which advances a whole number of cycles
+       per window. The tracker read the same ripple at every window end and held a sampling error of
+       3e-3 to 6e-3 Ts in spatial mode round(2fK) (-58 to -67 dBc).
+     - In TRACK the MSD bank sums each window (window mode), and the tracker's power term is the
+       window's W2 from the offset and gain window sums. A window sum over whole ripple cycles is free
+       of it, and the tracker's gain schedule averages the windows.
+     - ``cal_spurs_single`` and ``cal_spurs_dual`` (large seeds 2, 6, 10, 12 in CI), ``audit_track_start``,
+       ``cal_rmse_single``, ``cal_rmse_dual``, ``make budget BUDGET_ARGS=+TRUTH_SKEW``.
+   * - F8
+     - high
+     - Gaussian input, K = 8, seed 6: acquisition leaves 0.0072 Ts, but the first tracker update reads
+       channel powers spread by 3.8% (the noise of one recursion length), applies half of it at
+       TRACK_INIT 1, and the sampling error reaches 0.075 Ts within 8 windows. Learning armed during that
+       excursion and learned steps up to 1.5 steps off.
+     - The tracker's gain count starts as though it had averaged the 2^(BLOCK_LOG2 - EST_W) windows of
+       the last acquisition block, and a learner arms only after an update at the gain floor.
+     - ``cal_rmse_single``, ``cal_rmse_dual``, ``track_learn_single``, ``track_learn_dual``, unit
+       ``tic_trim_tb``, ``make theory``.

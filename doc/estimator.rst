@@ -1082,3 +1082,51 @@ residuals taken from the per-channel lines at the end of each log. Over all 40 s
 (``cal_spurs_single`` and ``cal_spurs_dual``, seeds 1 to 20) the worst spur moves from -59.7 dBc
 (single seed 10), -69.8 dBc (dual seed 20) and -72.5 dBc (dual seed 10) with the halving schedule to
 -79.1 dBc, and no run gets worse by more than 1.8 dB.
+
+Tracker on window sums
+----------------------
+
+The budget runs above left four large misses (single seeds 2 and 6, dual seeds 2 and 12) to a fixed
+sampling error in spatial mode round(2fK), which loading the true skews removed. We checked the
+mechanism on single seed 2 by changing BETA_K alone: the sampling error is 0.0120 Ts at BETA_K 10,
+0.0030 Ts at 12 and 0.0012 Ts at 14, which scales as the ripple that the recursion leaves at 2fK.
+Every tone on a bin of the 8192-point FFT advances that ripple by a whole number of cycles per
+256-slot window at K = 16 and 32, so the committed C and P read at every window end carry the same
+error, and the tracker takes it for skew.
+
+In TRACK the MSD bank now sums each window (window mode of the specification, Estimator state), and
+the tracker's power term is the window's W2. We compared three designs on the same runs before the
+model followed, with the worst spur at 2^17 frames in dBc:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Large run
+     - Recursive C and P
+     - Window C, recursive P
+     - Window C and W2
+   * - single 2
+     - -66.90
+     - -72.46
+     - -82.36
+   * - single 6
+     - -58.12
+     - -64.53
+     - -83.43
+   * - dual 2
+     - -61.60
+     - -67.70
+     - -82.87
+   * - dual 12
+     - -61.38
+     - -67.77
+     - -81.71
+
+The power term must change with C, because the recursive P carries the same coherent ripple. A
+window sum cancels the ripple exactly only when the window holds whole ripple cycles. At K = 4 and 8
+a tone like 0.12439 fs leaves 0.18 of the ripple in each window sum with a phase that turns from
+window to window, against 0.008 for the recursion at BETA_K 12. On the recursive loops of that
+comparison small dual seed 10 fell from -72.45 to -66.76 dBc. With the offset and gain loop change and
+the tracker start change beside it, the same run gives -71.9 dBc and every small spur run meets the
+target (``make test``). A recursion over the window sums (one step per window) would keep the
+cancellation and damp the turning residual as today's recursion does; it was not built.

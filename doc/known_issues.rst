@@ -9,44 +9,25 @@ without failing.
 Targets missed
 ==============
 
-- Interleaving spurs at or below -70 dBc after 2^17 frames of blind calibration, reset settings
-  (``cal_spurs_single``, ``cal_spurs_dual``). Every small run meets it (worst -79.1 dBc, dual seed 20).
-  The large build misses in single seeds 2 and 6 (-66.8, -58.1 dBc) and dual seeds 2, 10, 12 and 20
-  (-61.6, -65.6, -61.4, -65.6 dBc, measured with a clamp of each gain step in place of the group
-  gain limit, and not yet repeated). Since the offset and gain loops average with a gain near
-  1/(n + 1), the offsets of these runs end within 0.2 LSB RMS of the truth and the gains within 3e-5,
-  and what is left is a sampling error of 9e-4 to 6e-3 Ts RMS, all of it in spatial mode round(2 f K)
-  (2, 5, 1, 4, 1 and 4). Each of these tones lies within 0.025 fs/(2K) of a multiple of fs/(2K). Single
-  seed 10 (0.12439 fs) shows the same pattern at 4.5e-4 Ts in mode 8 and passes at -71.6 dBc.
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0050 Ts at K = 4 and 0.0056 Ts at K = 8 (RMS over
-  seeds 1 to 6), and 0.0056 to 0.0067 Ts at K = 16 and 0.0206 Ts at K = 32 (seed 1). The block's own
-  estimate is 0.0110, 0.061, 0.0068 to 0.0129 and 0.0206 Ts. The floor of the reset estimator is
-  already 0.0030 to 0.0058 Ts and the tracker theory 0.0040 to 0.0077 Ts, and the start of tracking
-  adds 25 to 31% above that at K = 4 and 8 (a factor of 2.7 at K = 32) through an overshoot whose cause
-  is open (doc/estimator.rst, Block against theory). It stays with the offsets and gains taken from
-  the truth, so it is not the offset and gain loops. The sampling error holds 0.002 Ts from 196,608 to
-  933,888 frames at K = 4 to 16 and not within 2^20 frames at K = 32 (``make rmse-long``).
-- Step learning arms while the tracker still overshoots at the start of tracking, so the learned steps
-  end further from the true step than the reset step in 4 of 6 K = 8 seeds (up to 1.39 steps), which
-  dominates the block's own skew estimate (``cal_rmse_single``).
-
-  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4 and 0.0050 Ts at K = 8 (RMS over
-  seeds 1 to 6), 0.0050 and 0.0046 Ts at K = 16 and 0.0213 Ts at K = 32 (seed 1). The floor of the
-  reset estimator is already 0.0030 to 0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32
-  the sampling error is 2.9 times the theory, in the slowest spatial modes, and its cause is not
-  established (doc/estimator.rst, Start of tracking).
-- The block's own skew estimate, (code - 64) x step + d, is 0.0095 Ts at K = 4, 0.0076 Ts at K = 8,
-  0.0064 and 0.0097 Ts at K = 16 and 0.0213 Ts at K = 32, 1.5 to 2.1 times the sampling error left at
-  K = 4 to 16 against 1.25 times wanted. Learning now waits for the tracker gain floor, which the reset
-  settings reach after about 5 x 10^5 frames, so the RMSE runs keep the reset steps and their error of
-  up to 20% of a step per code from 64. Single tracking steps are too weak against the tracker's noise
-  on Gaussian input to learn the steps sooner (doc/estimator.rst, Step learning).
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0045 Ts at K = 8, 0.0056 Ts at
+  K = 16 and 0.0107 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``). The floor of
+  the reset estimator is already 0.0030 to 0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts, so
+  the residual is 1.18, 1.13, 1.10 and 1.47 times the theory. At K = 32 the excess is a bow in the
+  slowest spatial modes (seeds 1, 2 and 5 at 0.011 to 0.018 Ts), and its cause is not established
+  (doc/estimator.rst, Start of tracking).
+- The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
+  0.0077 Ts at K = 16 and 0.0116 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
+  sampling error left against 1.25 times wanted. Learning waits for the tracker gain floor, which the
+  reset settings reach after about 5 x 10^5 frames, so the RMSE runs keep the reset steps and their
+  error of up to 20% of a step per code from 64. Single tracking steps are too weak against the
+  tracker's noise on Gaussian input to learn the steps sooner (doc/estimator.rst, Step learning).
 - A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp over
-  2^16 frames left, ``track_drift_single`` 5). At TRACK_FLOOR 7 the same ramp is followed (worst lag
-  0.00062 Ts, spurs -80.9 dBc, ``track_drift_single`` 5 with ``+TRACK_FLOOR=7``). The reset value stays
-  at 12 because the spur runs at 7 were measured on three seeds only, so the reset settings follow a
-  drift of about 2^-12 of the tracker's error per window.
+  2^16 frames left, ``track_drift_single`` 5). TRACK_FLOOR 7 follows it in all five drift runs of both
+  builds (lag 0.00050 to 0.00059 Ts) and meets 73 of the 80 spur runs on the RTL before the loop and
+  tracker changes, but it raises the RMSE residual by 15 to 41% (doc/estimator.rst, Gain floor and
+  drift). The reset value stays at 12, which follows about 0.00012 Ts per 2^16 frames, until the
+  spur and RMSE runs are repeated at 7 on the present RTL.
 - Corrector accuracy with skews spread over the whole digital range of plus or minus 0.03 Ts misses
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
@@ -98,13 +79,20 @@ Failing tests
   converter's common offset stays in the output and keeps the power of a silent input above QUAL_POWER.
   The window still fails and nothing moves, so the test's expected reasons are stricter than the
   specification.
+- ``cal_corners_dual`` small 1: after the offset and gain loop and window-sum tracker changes the
+  spurs after the silence corner reach -69.5 dBc (image spur, corner 3), where the run passed before.
+  Nothing moves while the corner fails qualification. The cause is not established.
+- ``audit_track_start`` large 1: the test counts one qualified window before the first tracker update
+  as skipped, where the model and the design both leave that window to the clear that starts tracking
+  (0 scoreboard mismatches). The test's count must exclude that window.
 - ``cal_corners_dual`` large 1: nothing moves while a corner fails qualification, but the spurs after
-  the noise-only corner reach -69.6 dBc against -70 dBc (image spur), so the loops have not yet removed
-  what the corner's windows left. The other corners and the single-input run meet the target.
-- ``cal_corners_single`` large 1: after the loop schedule change, with a clamp of each gain step in
-  place of the group gain limit, the spurs after corners 0, 1 and 2 reach -69.2, -69.6 and -69.8 dBc
-  against -70 dBc (design and model agree). The run has not been repeated with the group gain limit.
-  The gain floor is 2^-9 at the reset settings, where the halving schedule had 2^-10.
+  corners 0, 2 and 3 reach -69.7, -69.1 and -69.8 dBc against -70 dBc (image spurs), so the loops have
+  not yet removed what the corners' windows left. Before the loop and tracker changes only the
+  noise-only corner missed (-69.6 dBc).
+- ``cal_corners_single`` large 1: since the offset and gain loop change the spurs after corners 0, 1
+  and 2 reach -69.1, -69.6 and -69.8 dBc against -70 dBc (design and model agree), where the run
+  passed before. Nothing moves while a corner fails. The gain floor is 2^-9 at the reset settings,
+  where the halving schedule had 2^-10, and that is the first suspect; it was not tried.
 - ``audit_accept`` large 1: in 200 windows the test finds no tracker update with d of its lane above
   TRIM_THRESHOLD, because tracking events pull d back under the threshold first, so its acceptance cases
   do not run. The scoreboard shows no mismatch. The small runs pass.
@@ -118,9 +106,9 @@ Checks not yet in CI
   3,200 per seed). The landing proofs land one fixed pair and load zeros, so the held-pair arithmetic is
   checked in simulation only, and they read tic_ctx and tic_trim without their own assertions, which
   read_slang refuses.
-- CI runs spur seeds 1, 10, 15 and 20 of each build and mode and RMSE seed 1. The other 16 spur seeds,
-  RMSE seeds 2 to 6 and the RMSE runs over 2^20 frames run only in ``make regress``
-  (``dv/regress.list``), so the spur misses above are re-measured there.
+- CI runs every small spur seed, large spur seeds 1, 2, 6, 10, 12, 15 and 20 of each mode and RMSE seed 1.
+  The other 26 large spur seeds, RMSE seeds 2 to 6 and the RMSE runs over 2^20 frames run only in
+  ``make regress`` (``dv/regress.list``).
 - ``make pnr`` and ``make gls`` run outside CI. CI only checks that the layout report script rejects a
   report with a missing section (``make pnr-report-check``).
 

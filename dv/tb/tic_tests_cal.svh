@@ -1402,11 +1402,21 @@ class tic_test_cal_experiment1 extends tic_target_test;
 
   // Offset and gain loops of the specification on the window sums of a window. The fractions of
   // the channels carry over from one window's update to the next.
+  // Loop gain r 2^-(s + 9) of a loop with shift S at loop count n, as the specification writes it
+  function void loop_gain(int count, int loop_shift, output int gain_shift_out, output int scale);
+    int l = bit_length(longint'(count) + 1) - 1;
+    int below = int'(((longint'(count) + 1) - (longint'(1) << l)) * 256 >>> l);
+    int ramp = (l < og_ramp) ? l : og_ramp;
+    gain_shift_out = (loop_shift > ramp) ? loop_shift : ramp;
+    scale = (loop_shift <= l && l < og_ramp) ? 512 - below : 512;
+  endfunction
+
+  // Offset and gain loops of the specification on the window sums of a window. The fractions of
+  // the channels carry over from one window's update to the next.
   function void loop_update(tic_window_record record, int g, int offset[$], int gain[$],
                             output int offset_next[$], output int gain_next[$]);
     int scale = 16 - bit_length(record.eligible[g] - 1);
-    int halvings = bit_length(longint'(record.loop_count[g]) + 1) - 1;
-    int ramp = (halvings < og_ramp) ? halvings : og_ramp;
+    int so, ro, gs, rg;
     longint mean[$];
     longint power[$];
     longint mean_sum = 0;
@@ -1414,9 +1424,13 @@ class tic_test_cal_experiment1 extends tic_target_test;
     longint power_sum = 0;
     longint gain_sum = 0;
     longint power_mean;
+    longint largest = 0;
+    int norm;
     int shift;
     offset_next.delete();
     gain_next.delete();
+    loop_gain(record.loop_count[g], offset_shift, so, ro);
+    loop_gain(record.loop_count[g], gain_shift, gs, rg);
     for (int c = 0; c < channels; c++) begin
       mean.push_back(record.gated_z[g*channels+c] <<< scale);
       power.push_back(record.gated_zz[g*channels+c] <<< scale);
@@ -1426,10 +1440,17 @@ class tic_test_cal_experiment1 extends tic_target_test;
       gain_sum += longint'(gain[c]);
     end
     power_mean = power_sum >> $clog2(channels);
-    shift = cal_leading_one(power_mean) + gain_shift + ramp - 33;
+    for (int c = 0; c < channels; c++) begin
+      longint deviation = power[c] - power_mean;
+      if (deviation < 0) deviation = -deviation;
+      if (deviation > largest) largest = deviation;
+    end
+    norm = cal_leading_one(power_mean) + gs;
+    if (bit_length(largest) + 6 > norm) norm = bit_length(largest) + 6;
+    shift = norm - 33 + 9;
     for (int c = 0; c < channels; c++) begin
       longint error = mean[c] - (mean_sum >>> $clog2(channels));
-      longint delta = (error >>> (offset_shift + ramp)) - (offset_sum <<< (12 - $clog2(channels)));
+      longint delta = ((error * ro) >>> (so + 9)) - (offset_sum <<< (12 - $clog2(channels)));
       longint total = cal_clamp(
           (longint'(offset[c]) <<< 16) + longint'(offset_fraction[c]) + delta,
           -(longint'(2048) <<< 16),
@@ -1445,7 +1466,7 @@ class tic_test_cal_experiment1 extends tic_target_test;
         gain_next.push_back(gain[c]);
         continue;
       end
-      deviation = power[c] - power_mean;
+      deviation = (power[c] - power_mean) * rg;
       scaled = (shift >= 0) ? (deviation >>> shift) : (deviation <<< -shift);
       gain_delta = cal_clamp(-scaled - (gain_sum <<< (12 - $clog2(channels))), -(longint'(1) << 33),
                              longint'(1) << 33);

@@ -22,6 +22,7 @@ module tic_offgain_tb;
   og_state_t                   snapshot;
   og_result_t                  result;
   logic           [GROUPS-1:0] taken_groups;
+  acc_t           [ LANES-1:0] window_power;
 
   // loop alone
   og_run_t                     loop_run;
@@ -40,19 +41,20 @@ module tic_offgain_tb;
   int                          latest_write = 0;
 
   tic_offgain dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .frame_i   (frame),
-      .bank_i    (bank),
-      .frame_o   (frame_out),
-      .terms_i   (terms),
-      .decision_i(decision),
-      .run_i     (run),
-      .work_i    (work),
-      .state_o   (state),
-      .snapshot_o(snapshot),
-      .taken_o   (taken_groups),
-      .result_o  (result)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .frame_i       (frame),
+      .bank_i        (bank),
+      .frame_o       (frame_out),
+      .terms_i       (terms),
+      .decision_i    (decision),
+      .run_i         (run),
+      .work_i        (work),
+      .state_o       (state),
+      .snapshot_o    (snapshot),
+      .taken_o       (taken_groups),
+      .window_power_o(window_power),
+      .result_o      (result)
   );
 
   tic_og_loop loop_dut (
@@ -488,6 +490,10 @@ module tic_offgain_tb;
     check(state === model_state(), $sformatf("held state at cycle %0d", cycle_count));
     check(snapshot === model_snapshot(), $sformatf("committed state at cycle %0d", cycle_count));
     check(taken_groups === held_taken(), $sformatf("taken groups at cycle %0d", cycle_count));
+    for (int lane = 0; lane < LANES; lane++) begin
+      check(window_power[lane] === acc_t'(sum_q_held[lane]), $sformatf(
+            "W2 of lane %0d at cycle %0d", lane, cycle_count));
+    end
     if (cycle_count - run_cycle >= RESULT_CYCLE) begin
       check(result === run_expected, $sformatf(
             "loop result %0d cycles after the run", cycle_count - run_cycle));
