@@ -179,8 +179,10 @@ module tic_offgain_tb;
   wide_t count_live[GROUPS], count_held[GROUPS];
   wide_t sum_z_live[LANES], sum_z_held[LANES];
   wide_t sum_q_live[LANES], sum_q_held[LANES];
+  bit held_valid;  // a decision since the last reset, so the held sums are defined
 
   task automatic sums_reset();
+    held_valid = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       count_live[g] = 0;
       count_held[g] = 0;
@@ -195,6 +197,7 @@ module tic_offgain_tb;
 
   task automatic sums_cycle(input tap_terms_t t, input qual_decision_t d);
     if (d.decide) begin
+      held_valid = 1'b1;
       count_held = count_live;
       sum_z_held = sum_z_live;
       sum_q_held = sum_q_live;
@@ -490,7 +493,7 @@ module tic_offgain_tb;
     check(state === model_state(), $sformatf("held state at cycle %0d", cycle_count));
     check(snapshot === model_snapshot(), $sformatf("committed state at cycle %0d", cycle_count));
     check(taken_groups === held_taken(), $sformatf("taken groups at cycle %0d", cycle_count));
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES && held_valid; lane++) begin
       check(window_power[lane] === acc_t'(sum_q_held[lane]), $sformatf(
             "W2 of lane %0d at cycle %0d", lane, cycle_count));
     end

@@ -127,10 +127,10 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | large build met in 34 of 40 runs (single seeds 2 and 6 at -66.9 and -58.1 dBc, dual seeds 2, 10, 12 and 20 at -59.9 to -61.6 dBc); small build met in 38 of 40 (single seed 10 at -59.7 dBc, dual seed 20 at -69.8 dBc) | `make test` (cal_spurs_single, cal_spurs_dual, known issue) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0050 (K = 8), 0.0046 to 0.0050 (K = 16), 0.0213 Ts (K = 32); the block's own estimate 0.0095, 0.0076, 0.0064 to 0.0097 and 0.0213 Ts | `make test` (cal_rmse_single, cal_rmse_dual), `make rmse-long` (known issue) |
-| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -73.5 to -82.0 dBc in every case, and -79.5 to -81.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
-| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; small build -76.0 to -86.0 dBc after every corner, large single-input run -70.5 dBc or better, large dual-input run -69.6 dBc after the noise-only corner | `make test` (cal_corners_single, cal_corners_dual, known issue for large dual) |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -77.9 dBc (small, single), -71.2 dBc (small, dual, seed 20), -81.5 dBc (large, single), -80.3 dBc (large, dual) | `make test` (54 runs) and the other 26 spur lines of `dv/regress.list` through `scripts/run_tests.sh` (cal_spurs_single, cal_spurs_dual) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0045 (K = 8), 0.0056 (K = 16), 0.0107 Ts (K = 32), 1.10 to 1.47 times the tracker theory; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0116 Ts (RMS over seeds 1 to 6) | `make test` (seed 1) and the RMSE lines of `dv/regress.list` through `scripts/run_tests.sh` (cal_rmse_single, cal_rmse_dual; known issue) |
+| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -76.4 to -83.3 dBc in every case, and -82.3 to -84.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
+| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; small single-input run -74.1 to -86.3 dBc after every corner; small dual-input run -69.5 dBc after the silence corner, large single-input run -69.1 to -69.7 dBc after the first three corners and large dual-input run -69.1 to -69.8 dBc after three corners (known issues) | `make test` (cal_corners_single, cal_corners_dual) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps | `make test` (track_learn_single, track_learn_dual) |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00050 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, -80.9 dBc; lag 0.0009 to 0.0011 Ts at 8 and 0.0013 to 0.0015 Ts at 9, beyond the test's bound; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh --one` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
