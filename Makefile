@@ -377,7 +377,7 @@ unit_results = $(BUILD)/synth/$(1)/$(2)/results/asap7/$(2)_$(1)/base
 $(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
 	@for unit in $(ASSEMBLED_UNITS); do \
-	  netlist=$(call unit_results,$*,$$unit)/1_2_yosys.v; \
+	  netlist=$(call unit_results,$*,$${unit})/1_2_yosys.v; \
 	  if [ ! -f $$netlist ] || [ -n "$$(find rtl -newer $$netlist -name '*.sv' -print -quit)" ]; then \
 	    $(MAKE) --no-print-directory synth-$* TOP=$$unit > /dev/null \
 	      || { echo "synthesis of $$unit failed, see $(BUILD)/synth/$*/$$unit"; exit 1; }; \
