@@ -32,22 +32,17 @@ Targets missed
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- Timing of the whole builds at 2.35 ns (``make synth-assembled-small``, ``make synth-assembled-large``).
-  Each unit of tic_top is synthesized alone and the top is assembled from the unit netlists, so that
-  every path between units is timed. Neither assembled figure was available when this list was written,
-  because the unit runs took 1 to 62 minutes each on the shared machine (tic_calseq of both builds and
-  tic_trim and tic_ctx of the large build had not finished). The small top was timed once by
-  hand with the recipe's own steps and tic_calseq left as a black box: worst slack +390.8 ps (tic_ctx
-  mode copy to the tic_trim step registers), no failing endpoint, and 43 unconstrained endpoints (the
-  tic_ctx loop write registers that tic_calseq drives). Paths into and out of tic_calseq and every path
-  between units of the large build are therefore still untimed. Every unit timed alone meets, on the RTL of commit a784474: tic_rst_sync +1763.9 ps,
-  tic_ingest +1410.0 (small) and +1376.6 ps (large), tic_offgain +1093.9 and +153.2 ps, tic_fdcorr
-  +685.3 and +680.9 ps, tic_out +1486.5 and +1395.1 ps, tic_msd +458.2 ps (small), tic_qual +371.9 and
-  +342.2 ps, tic_ctx +899.8 ps (small), tic_trim +211.8 ps (small), tic_csr +879.0 ps (small)
-  (``make synth-small TOP=<unit>``, ``make synth-large TOP=<unit>``). The unit constraints give every
-  port a fifth of the period outside the unit on both sides, which does not add up across a boundary,
-  so these figures do not bound the paths between units. The last whole-top figure is still the flat
-  small build on older RTL, 579,531 cells and a worst slack of -137.1 ps.
+- Timing of the large build at 2.35 ns (``make synth-assembled-large``). Each unit of tic_top is
+  synthesized alone and the top is assembled from the unit netlists, so that every path between units
+  is timed. The small build assembled this way meets with +390.8 ps, no failing and no unconstrained
+  endpoint (``make synth-assembled-small``), with tic_calseq on the present RTL and the other units on
+  the RTL before the loop, tracker start and window-sum changes. The large build has not been
+  assembled, because tic_ctx of the large build had not finished synthesis after 45 minutes on the
+  shared machine, and tic_msd of the large build misses alone (below). Every other large unit timed
+  alone meets: tic_ingest +1376.6 ps, tic_offgain +153.2 ps, tic_fdcorr +680.9 ps, tic_out +1395.1 ps,
+  tic_qual +342.2 ps, tic_calseq +421.3 ps and tic_trim +82.9 ps (present RTL), tic_csr (area only)
+  (``make synth-large TOP=<unit>``). The unit constraints give every port a fifth of the period
+  outside the unit on both sides, so these figures do not bound the paths between units.
 - tic_msd of the large build misses alone at -377.9 ps, -963,458 ps over 3,552 endpoints, in the
   flow's area mapping (``make synth-large TOP=tic_msd``, commit a784474, 76 minutes, 3.9 GB). Every
   failing path starts at ``acc_flags_q`` of tic_msd_est and ends in the accumulator registers of the

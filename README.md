@@ -135,7 +135,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00050 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, -80.9 dBc; lag 0.0009 to 0.0011 Ts at 8 and 0.0013 to 0.0015 Ts at 9, beyond the test's bound; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh --one` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | whole builds not measured: the assembled tops had not finished (known issue), the small top without tic_calseq met at +390.8 ps; every unit timed alone meets on commit a784474 except tic_msd large at -377.9 ps (area mapping, known issue), worst of the rest tic_offgain large +153.2 ps and tic_trim small +211.8 ps, with tic_calseq of both builds and four large units not finished | `make synth-assembled-small`, `make synth-assembled-large`, `make synth-<build> TOP=<unit>` (known issue) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build assembled from its unit netlists: worst slack +390.8 ps, no failing and no unconstrained endpoint (tic_ctx mode copy to the tic_trim step registers); large build not assembled (tic_ctx large not finished), every large unit timed alone meets except tic_msd at -377.9 ps (known issue), tic_calseq +421.3 ps, tic_trim +82.9 ps | `make synth-assembled-small`, `make synth-large TOP=<unit>` (known issue for large) |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
@@ -149,11 +149,15 @@ build has run.
 
 Unit figures of both builds, each unit synthesized alone with its lanes kept as one module
 (`make synth-small TOP=<unit>`, `make synth-large TOP=<unit>`, the unit runs of
-`make synth-assembled-<build>`), ASAP7 slow corner, before placement, on the RTL of commit a784474.
+`make synth-assembled-<build>`), ASAP7 slow corner, before placement. tic_calseq of both builds and
+tic_trim of the large build were synthesized on the present RTL, every other unit on the RTL before the
+offset and gain loop, tracker start and window-sum changes, which touch tic_offgain, tic_msd and
+tic_trim by a few registers and one multiply stage per loop.
 Macros are RAM macros and register files. The sample path and the estimators dominate: tic_msd,
 tic_offgain and tic_fdcorr hold three quarters of the small build's area, because every lane keeps
 wide accumulators with a live and a committed copy, and every lane of the corrector has its own
-derivative FIRs and products. The large tic_msd comes from the flow's area mapping (known issue). A unit
+derivative FIRs and products. In the calibration plane the tracker (126,196 small and 169,636 large
+cells of tic_calseq) dominates. The large tic_msd comes from the flow's area mapping (known issue). A unit
 marked not finished had not finished synthesis when this table
 was written, so the totals leave it out.
 
@@ -163,14 +167,14 @@ was written, so the totals leave it out.
 | tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 365,695 | 47,611 | 22,408 | 0 |
 | tic_offgain | 123,987 | 15,877 | 9,519 | 0 | 357,429 | 45,364 | 27,601 | 0 |
 | tic_qual | 35,363 | 4,700 | 3,291 | 0 | 47,941 | 6,619 | 5,627 | 0 |
-| tic_calseq | not finished | not finished | not finished | not finished | not finished | not finished | not finished | not finished |
-| tic_trim | 30,302 | 3,769 | 2,247 | 0 | not finished | not finished | not finished | not finished |
+| tic_calseq | 167,087 | 22,566 | 16,965 | 0 | 258,709 | 35,201 | 30,580 | 0 |
+| tic_trim | 30,302 | 3,769 | 2,247 | 0 | 140,766 | 16,510 | 8,603 | 0 |
 | tic_ctx | 23,772 | 3,120 | 3,485 | 0 | not finished | not finished | not finished | not finished |
 | tic_csr | 19,374 | 2,656 | 3,186 | 0 | 73,141 | 9,353 | 10,160 | 0 |
 | tic_ingest | 4,732 | 635 | 744 | 0 | 36,725 | 4,226 | 2,968 | 0 |
 | tic_out | 1,298 | 1,898 | 171 | 2 | 4,356 | 6,407 | 579 | 3 |
 | tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
-| total of the finished units | 525,807 | 69,421 | 40,352 | 4 | 2,026,695 | 248,167 | 108,792 | 11 |
+| total of the finished units | 692,894 | 91,987 | 57,317 | 4 | 2,426,170 | 299,878 | 147,975 | 11 |
 
 The figures that this section gave before (tic_msd at 175,160 cells before its delay line moved into
 register files, and the six small units) were measured on older RTL and are replaced by the table.
