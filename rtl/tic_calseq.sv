@@ -173,12 +173,10 @@ module tic_calseq
     return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
   endfunction
 
-  // Loop shift max(shift, min(l, ramp)) for a loop count n, with l = bitlen(n + 1) - 1
-  function automatic og_shift_t og_ramp_shift(input count_t count, input logic [3:0] shift,
-                                              input logic [3:0] ramp);
+  // Halvings l = bitlen(n + 1) - 1 of a loop count n
+  function automatic logic [4:0] og_halvings(input count_t count);
     logic [COUNT_W:0] next;
     logic [4:0] halvings;
-    logic [3:0] level;
     next = {1'b0, count} + 1'b1;
     halvings = '0;
     for (int b = 1; b <= COUNT_W; b++) begin
@@ -186,6 +184,15 @@ module tic_calseq
         halvings = 5'(b);
       end
     end
+    return halvings;
+  endfunction
+
+  // Loop shift max(shift, min(l, ramp))
+  function automatic og_shift_t og_ramp_shift(input count_t count, input logic [3:0] shift,
+                                              input logic [3:0] ramp);
+    logic [4:0] halvings;
+    logic [3:0] level;
+    halvings = og_halvings(count);
     level = (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
     return OG_SHIFT_W'((level > shift) ? level : shift);
   endfunction
@@ -197,12 +204,7 @@ module tic_calseq
     logic [4:0] halvings;
     logic [7:0] below;
     next = {1'b0, count} + 1'b1;
-    halvings = '0;
-    for (int b = 1; b <= COUNT_W; b++) begin
-      if (next[b]) begin
-        halvings = 5'(b);
-      end
-    end
+    halvings = og_halvings(count);
     below = 8'({next, 8'd0} >> halvings);
     if (halvings < {1'b0, shift} || halvings >= {1'b0, ramp}) begin
       below = '0;
