@@ -364,9 +364,9 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 # synthesized alone (make synth-<build> TOP=<unit>) and the top is assembled from their netlists. The
 # top itself is synthesized with every unit as a black box, and OpenSTA times it with the unit
 # netlists read beside it, so every path between units is timed against the top's own ports. A unit
-# netlist older than any RTL file is synthesized again. OpenSTA reads no parameter values on an
-# instance, so the local parameters that yosys lists on the black-box instances are removed. The
-# units take no parameters, so nothing is lost.
+# netlist older than any file that the unit reads (scripts/unit_sources.py) is synthesized again.
+# OpenSTA reads no parameter values on an instance, so the local parameters that yosys lists on the
+# black-box instances are removed. The units take no parameters, so nothing is lost.
 ASSEMBLED_UNITS := tic_rst_sync tic_ingest tic_offgain tic_fdcorr tic_out tic_msd tic_qual tic_calseq \
 	tic_ctx tic_trim tic_csr
 ASSEMBLED_DIR = $(BUILD)/synth/$*/assembled
@@ -378,7 +378,8 @@ $(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
 	@for unit in $(ASSEMBLED_UNITS); do \
 	  netlist=$(call unit_results,$*,$${unit})/1_2_yosys.v; \
-	  if [ ! -f $$netlist ] || [ -n "$$(find rtl -newer $$netlist -name '*.sv' -print -quit)" ]; then \
+	  sources=$$($(PYTHON) scripts/unit_sources.py $(RTL_F_$*) $${unit}) || exit 1; \
+	  if [ ! -f $$netlist ] || [ -n "$$(find $$sources -newer $$netlist -print -quit)" ]; then \
 	    $(MAKE) --no-print-directory synth-$* TOP=$$unit > /dev/null \
 	      || { echo "synthesis of $$unit failed, see $(BUILD)/synth/$*/$$unit"; exit 1; }; \
 	  fi; \
