@@ -409,10 +409,12 @@ $(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
 # The stock flow takes one unit of a build (TOP) from the synthesis settings through floorplan,
 # placement, clock tree and routing at the WC and BC corners, and pnr_report.py reads its reports.
 # A whole build is far past the memory of one machine, so make pnr lays out the units of PNR_UNITS
-# one after another. A unit with a RAM macro gets a fixed die (TIC_DIE_SIZE_<unit>, in um).
+# one after another. A unit with a RAM macro gets a fixed die (TIC_DIE_SIZE_<unit>, in um), and so
+# does tic_ctx, whose 4,740 pins need a perimeter of 455 um where its cells at 40% fill a die of 90 um.
 PNR_BUILD ?= small
 PNR_UNITS ?= tic_out
 TIC_DIE_SIZE_tic_out ?= 140
+TIC_DIE_SIZE_tic_ctx ?= 125
 PNR_DIR = $(BUILD)/pnr/$*/$(TOP)
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(JOBS) \
