@@ -231,8 +231,8 @@ budget: $(addprefix tb-,$(sort $(foreach run,$(BUDGET_RUNS),$(word 1,$(subst :, 
 	@for run in $(BUDGET_RUNS); do echo "$${run//:/ } $(strip +BUDGET $(BUDGET_ARGS))"; done \
 	  | BUILD=$(BUILD) TEST_TIMEOUT=0 xargs -P 2 -L 1 scripts/run_tests.sh --one || true
 	@status=0; for run in $(BUDGET_RUNS); do \
-	  log=$(BUILD)/test/$${run//:/_}.log; \
-	  cp $$log $(BUILD)/budget/$(BUDGET_TAG)/ || status=1; \
+	  log=$(BUILD)/test/$$(scripts/run_tests.sh --name $${run//:/ } $(strip +BUDGET $(BUDGET_ARGS))).log; \
+	  cp $$log $(BUILD)/budget/$(BUDGET_TAG)/$${run//:/_}.log || status=1; \
 	  grep -q "^\[SB\].* 0 mismatches,.*model errors 0," $$log || { echo "scoreboard failed, see $$log"; status=1; }; \
 	done; \
 	python3 dv/python/tic_budget.py $(BUDGET_LOGS) || status=1; exit $$status
