@@ -582,12 +582,203 @@ steps stay at the reset value. With a tone input and a low floor, as in ``track_
 
 The own estimate then carries the reset step error of every channel times its distance from code 64.
 To stay within 25% of the residual it needs every step to about 5% at the code distances of these runs,
-and single tracking steps cannot give that on Gaussian input within 2^17 frames.
+and single tracking steps cannot give that on Gaussian input within 2^17 frames. The next section
+shows that no other rule on the block's estimates can give it either.
 
 With the 0.2 fs Gaussian weights and the ring filter that the model prints for them (passed with
 ``RMSE_ARGS``), the residual falls to 0.0031 Ts at K = 4 and 0.0044 Ts at K = 8 (RMS over seeds 1 to 6,
 2^17 frames), against a tracker theory of 0.0026 and 0.0032 Ts. The own estimate does not improve
 (0.022 and 0.018 Ts), for the reason above. The RMSE tests keep the reset weights.
+
+Step information within 2^17 frames
+-----------------------------------
+
+The own estimate of a channel differs from its true skew by the sampling error left plus (code - 64)
+times its step error. Only estimates of the same channel at different codes tell the step apart from
+the skew, and within 2^17 frames the block has four kinds:
+
+- the first acquisition pass, on code 64 with d = 0, which sees the skew itself,
+- the second and third passes, which see what the pass before left after its code move, including
+  n x (step - true step) for a move of n codes,
+- the tracking events, one code each,
+- the tracker's d at the final code.
+
+We logged all of them in ``cal_rmse_dual`` (K = 4 and 16) and ``cal_rmse_single`` (K = 8 and 32),
+seeds 1 to 6 of the small build and seed 1 of the large build. ``+LEARN_LOG`` makes the reference model
+print the codes, d, held pair and pass estimate of every automatic event, and d at every tracker update,
+beside the truth that ``+BUDGET`` prints. ``dv/python/tic_learn_bound.py`` computes from these logs, for
+each rule below, the steps it would hold at 2^17 frames, the own estimate they give and their error
+against the true steps. The runs are ``make rmse-long RMSE_RUNS="small:cal_rmse_dual small:cal_rmse_single"
+RMSE_SEEDS="1 2 3 4 5 6" RMSE_FRAMES=131072 RMSE_ARGS="+BUDGET +LEARN_LOG"``, and the same with
+``RMSE_RUNS="large:cal_rmse_dual large:cal_rmse_single" RMSE_SEEDS=1``.
+
+.. list-table:: Error of the block's estimates against the sampling error each saw, RMS in Ts
+   :header-rows: 1
+
+   * - K
+     - First pass
+     - Second pass
+     - Third pass
+     - d at 2^17 frames
+     - First pass gain
+   * - 4
+     - 0.0080
+     - 0.0082
+     - 0.0067
+     - 0.0045
+     - 0.93
+   * - 8
+     - 0.0101
+     - 0.0122
+     - 0.0080
+     - 0.0045
+     - 0.91
+   * - 16
+     - 0.0112
+     - 0.0174
+     - 0.0091
+     - 0.0043
+     - 1.01
+   * - 32
+     - 0.0181
+     - 0.048
+     - 0.032
+     - 0.0182
+     - 1.00
+
+The rules, each on every channel other than the reference:
+
+- Reset step, as the block runs today.
+- First pass: step = (s1 - d) / (code - 64), with s1 the first pass estimate and d and the code at
+  2^17 frames, so the own estimate is s1.
+- First pass, weighted: the same step weighted c^2 / (c^2 + 1024) against the reset step, with c =
+  code - 64. That is the least-squares weight for a first pass error of about 0.009 Ts against the
+  spread of a step uniform within 20%, a ratio of about 1500 codes squared.
+- Next pass: each pass that moves a channel n codes, against the estimate of the pass after it, which
+  holds n x (step - true step) plus what the pass left. The pass pairs are weighted by n.
+- Least squares on skew and step per channel over the three passes and d at 2^17 frames.
+- Tracking events: the change of d over the 32 tracker updates after each landing against the 32
+  before it.
+- Bound: weighted least squares per channel on skew and step over the three passes, d at 2^17 frames
+  and the spread of the step, with the error of each estimate taken from the truth of the same runs.
+  Its skew estimate is the best own estimate that the block's estimates allow.
+
+.. list-table:: Own estimate at 2^17 frames in Ts, and in brackets over the residual
+   :header-rows: 1
+
+   * - Rule
+     - K = 4
+     - K = 8
+     - K = 16
+     - K = 32
+   * - Residual
+     - 0.0045
+     - 0.0045
+     - 0.0043
+     - 0.0182
+   * - Reset step
+     - 0.0093 (2.05)
+     - 0.0073 (1.63)
+     - 0.0073 (1.71)
+     - 0.0187 (1.03)
+   * - First pass
+     - 0.0080 (1.77)
+     - 0.0101 (2.24)
+     - 0.0112 (2.61)
+     - 0.0181 (1.00)
+   * - First pass, weighted
+     - 0.0058 (1.28)
+     - 0.0053 (1.17)
+     - 0.0055 (1.29)
+     - 0.0154 (0.85)
+   * - Next pass
+     - 0.0097 (2.13)
+     - 0.0180 (3.98)
+     - 0.0208 (4.86)
+     - 0.068 (3.76)
+   * - Least squares
+     - 0.0068 (1.50)
+     - 0.0096 (2.13)
+     - 0.0113 (2.64)
+     - 0.034 (1.89)
+   * - Tracking events
+     - 0.071 (15.6)
+     - 0.061 (13.4)
+     - 0.088 (20.5)
+     - 0.085 (4.66)
+   * - Bound
+     - 0.0052 (1.15)
+     - 0.0052 (1.16)
+     - 0.0054 (1.25)
+     - 0.0118 (0.65)
+
+.. list-table:: Step error (RMS, relative to the true step) and steps nearer their true step than the reset step
+   :header-rows: 1
+
+   * - Rule
+     - K = 4
+     - K = 8
+     - K = 16
+     - K = 32
+   * - Reset step
+     - 12%, none
+     - 12%, none
+     - 12%, none
+     - 12%, none
+   * - First pass
+     - 54%, 12 of 36
+     - 73%, 12 of 42
+     - 69%, 6 of 30
+     - 127%, 3 of 31
+   * - First pass, weighted
+     - 8.7%, 26 of 36
+     - 9.9%, 21 of 42
+     - 11%, 16 of 30
+     - 16%, 18 of 31
+   * - Next pass
+     - 40%, 10 of 36
+     - 116%, 10 of 42
+     - 80%, 5 of 30
+     - 114%, 1 of 31
+   * - Least squares
+     - 35%, 13 of 36
+     - 53%, 9 of 42
+     - 37%, 7 of 30
+     - 46%, 2 of 31
+   * - Tracking events
+     - 136%, 1 of 36
+     - 144%, 3 of 42
+     - 143%, 2 of 30
+     - 172%, 2 of 31
+   * - Bound
+     - 36%, 14 of 36
+     - 43%, 21 of 42
+     - 17%, 11 of 30
+     - 70%, 6 of 31
+
+The K = 4 and 8 figures are RMS over seeds 1 to 6, the K = 16 and 32 figures are seed 1. No rule that
+hardware could hold with fixed constants brings the own estimate within 25% of the residual at K = 4,
+and none moves every step toward its true step. The weighted first pass comes nearest, at 1.28, 1.17
+and 1.29 times the residual for K = 4, 8 and 16, with 81 of the 139 steps nearer their true step. The
+bound reaches 1.15, 1.16 and 1.25 only with error weights fitted on the same runs, and it sets the steps
+of channels near code 64 far from the truth, because there the own estimate hardly depends on them. At
+K = 32 the residual itself is large (seed 1), and the own estimate is already within 25% of it. The
+learner is therefore left as it is.
+
+The cause is the first pass. It is the only estimate taken away from the final codes, and it is off by
+0.008 to 0.011 Ts at K = 4 to 16, about as much as the whole step error adds to the own estimate at the
+reset step (0.0081, 0.0058 and 0.0059 Ts). Over a code distance of about 25 that gives a step to about
+18%, which is wider than the spread of the true steps (12% RMS). For every step to move toward its true
+step, each would have to be known better than its own error, and 5 of the 36 (K = 4) and 4 of the 42
+(K = 8) steps lie within 2% of the reset step. A tracking event sees its step error (0.00022 Ts RMS) under
+0.0037 to 0.0047 Ts of noise in the change of d, so the 18 to 85 events of a group at K = 4 and 8 do not
+change this. Part of the first pass error comes from the offset and gain loops, which are still settling
+when it runs. With the offsets and gains taken from the front end (``+TRUTH_OG`` added to the small runs)
+the first pass error falls to 0.0071 Ts (K = 4) and 0.0081 Ts (K = 8), and the weighted first pass
+reaches 1.23 and 1.07 times the residual, still with only 23 of 36 and 25 of 42 steps nearer their true
+step. A later first pass does not give the same gain. With ``+ACQ_SETTLED=64`` (16,384 frames of
+settling) the first pass error is 0.0076 Ts (K = 4) and 0.0126 Ts (K = 8), the weighted first pass
+reaches 1.27 and 1.13 times the residual, and the residual at K = 8 rises to 0.0051 Ts.
 
 Spur misses against the error budget
 ------------------------------------

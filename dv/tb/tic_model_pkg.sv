@@ -309,6 +309,7 @@ package tic_model_pkg;
 
     int trace_file;
     bit verbose;
+    bit learn_log;
 
     // Register view. Slot n is processed at edge n, but what it changes in the contexts and the
     // ring reaches the registers at edge n + 1, so a read at edge k sees slots up to k - 2. The
@@ -422,6 +423,7 @@ package tic_model_pkg;
       trace_file = 0;
       if ($value$plusargs("MODEL_TRACE=%s", path)) trace_file = $fopen(path, "w");
       verbose = $test$plusargs("MODEL_VERBOSE");
+      learn_log = $test$plusargs("LEARN_LOG");
       seen_reset = 0;
       in_reset = 0;
       reset_count = 0;
@@ -1856,6 +1858,11 @@ package tic_model_pkg;
                        1, frac_next[ch]);
       end
       if (seq[w.mode][g].track_count < COUNT_MAX) seq[w.mode][g].track_count++;
+      if (learn_log) begin
+        string line = "";
+        for (int ch = 0; ch < k_size; ch++) line = {line, $sformatf(" %0d", skew[ch])};
+        $display("LEARN_TRACK %0d g %0d shift %0d d%s", w.last, g, shift, line);
+      end
 
       // step learning on d(m) - d(ref) at the read point
       for (int ch = 0; ch < k_size; ch++) begin
@@ -2055,6 +2062,19 @@ package tic_model_pkg;
         if (!mask[l]) continue;
         event_skew[l] = skews[l];
         event_esq[l]  = skew_square_of(skews[l]);
+        if (learn_log)
+          $display(
+              "LEARN_EVENT %0d kind %0d lane %0d code %0d new %0d d %0d held %0d step %0d est %0d",
+              k,
+              kind == EVENT_ACQUIRE ? 0 : 1,
+              l,
+              code[mode][l],
+              codes[l],
+              w.request_skew[l],
+              skews[l],
+              step[mode][l],
+              w.solve_estimate[l]
+          );
         if (learner[mode][l].state != LEARN_IDLE) learner[mode][l].state = LEARN_IDLE;
         else if (kind == EVENT_TRACK) begin
           longint trend = learner[mode][l].trend;
