@@ -154,15 +154,23 @@ module tic_msd_est
     end
   end
 
+  logic        [GROUPS-1:0] acc_block_d;
+  logic        [GROUPS-1:0] acc_window_d;
+  elig_count_t              acc_mask_d;
+
+  assign acc_block_d  = term_flags_q.first ? term_block_q : acc_block_q;
+  assign acc_window_d = term_flags_q.first ? term_window_q : acc_window_q;
+  assign acc_mask_d   = term_flags_q.first ? term_mask_q : acc_mask_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_block_q  <= '0;
       acc_window_q <= '0;
       acc_mask_q   <= '0;
-    end else if (term_flags_q.first) begin
-      acc_block_q  <= term_block_q;
-      acc_window_q <= term_window_q;
-      acc_mask_q   <= term_mask_q;
+    end else begin
+      acc_block_q  <= acc_block_d;
+      acc_window_q <= acc_window_d;
+      acc_mask_q   <= acc_mask_d;
     end
   end
 
@@ -191,11 +199,10 @@ module tic_msd_est
   // the window that ends on it. Clears act first, then the update, then the decision.
   flags_t                   acc_flags_q;
   logic        [GROUPS-1:0] group_clear;
-  logic        [GROUPS-1:0] below_block;
-  logic        [GROUPS-1:0] group_add;  // C takes the slot
   logic        [GROUPS-1:0] count_add;
   elig_count_t [GROUPS-1:0] count_base;
   elig_count_t [GROUPS-1:0] count_next;
+  elig_count_t [GROUPS-1:0] count_d;
   elig_count_t [GROUPS-1:0] count_q;
   elig_count_t [GROUPS-1:0] count_committed_q;
   logic        [GROUPS-1:0] valid_q;
@@ -212,32 +219,35 @@ module tic_msd_est
     for (int unsigned group = 0; group < GROUPS; group++) begin
       group_clear[group] = acc_flags_q.live && (acc_flags_q.restart || acc_flags_q.clear[group]);
       count_base[group] = group_clear[group] ? '0 : count_q[group];
-      below_block[group] = acc_window_q[group] || (count_base[group] & acc_mask_q) == '0;
       count_add[group] = acc_flags_q.live && acc_flags_q.eligible[group];
-      group_add[group] = count_add[group] && (!acc_block_q[group] || below_block[group]);
       count_next[group] = count_base[group] +
           elig_count_t'(count_add[group] && count_base[group] != COUNT_MAX);
     end
   end
 
   // COUNTS AND VALID FLAGS
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (decision_i.decide && !decision_i.pass[group] && !group_clear[group]) begin
+        count_d[group] = count_committed_q[group];
+      end else begin
+        count_d[group] = count_next[group];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q           <= '0;
       count_committed_q <= '0;
       valid_q           <= '0;
     end else begin
+      count_q <= count_d;
       for (int unsigned group = 0; group < GROUPS; group++) begin
         if (group_clear[group]) begin
-          count_q[group]           <= count_next[group];
           count_committed_q[group] <= '0;
         end else if (decision_i.decide && decision_i.pass[group]) begin
-          count_q[group]           <= count_next[group];
           count_committed_q[group] <= count_next[group];
-        end else if (decision_i.decide) begin
-          count_q[group] <= count_committed_q[group];
-        end else begin
-          count_q[group] <= count_next[group];
         end
 
         if (acc_flags_q.live && acc_flags_q.restart) begin
@@ -246,6 +256,29 @@ module tic_msd_est
           valid_q[group] <= 1'b1;
         end
       end
+    end
+  end
+
+  // LANE ENABLES
+  // The add and clear of slot n are decoded while slot n is still in the term stage, from the
+  // values the accumulator stage will hold, and every accumulator takes them from its own register.
+  // Decoded in the accumulator stage, behind the count compare, they reached all accumulators of a
+  // lane through one net and missed the clock in the large build.
+  typedef struct packed {
+    logic add;
+    logic clear;
+  } enable_t;
+
+  logic        [GROUPS-1:0] early_clear;
+  logic        [GROUPS-1:0] early_add;
+  elig_count_t [GROUPS-1:0] early_base;
+
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      early_clear[group] = term_flags_q.live && (term_flags_q.restart || term_flags_q.clear[group]);
+      early_base[group] = early_clear[group] ? '0 : count_d[group];
+      early_add[group] = term_flags_q.live && term_flags_q.eligible[group] &&
+          (!acc_block_d[group] || acc_window_d[group] || (early_base[group] & acc_mask_d) == '0);
     end
   end
 
@@ -266,18 +299,34 @@ module tic_msd_est
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     logic term_recursive;
+    logic early_group;
     logic acc_group;
-    logic add;
-    logic clear;
+    enable_t [LAGS-1:0] enable_q;  // a copy per accumulator
+    logic [LAGS-1:0] add;
+    logic [LAGS-1:0] clear;
     logic commit;
     logic restore;
 
     assign term_recursive = !term_block_q[lane_group(lane, term_flags_q.mode)];
+    assign early_group = lane_group(lane, term_flags_q.mode);
     assign acc_group = lane_group(lane, acc_flags_q.mode);
-    assign add = group_add[acc_group];
-    assign clear = group_clear[acc_group];
     assign commit = decision_i.decide && decision_i.pass[acc_group];
     assign restore = decision_i.decide && !decision_i.pass[acc_group];
+
+    for (genvar lag = 0; lag < LAGS; lag++) begin : gen_lag
+      tic_copy_reg #(
+          .T    (enable_t),
+          .RESET('0)
+      ) u_enable (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .d_i   ('{add: early_add[early_group], clear: early_clear[early_group]}),
+          .q_o   (enable_q[lag])
+      );
+
+      assign add[lag]   = enable_q[lag].add;
+      assign clear[lag] = enable_q[lag].clear;
+    end
 
     tic_msd_lane u_lane (
         .clk_i      (clk_i),
@@ -294,8 +343,8 @@ module tic_msd_est
         .select_i   (acc_select_q[lane]),
         .add_i      (add),
         .clear_i    (clear),
-        .commit_i   (commit),
-        .restore_i  (restore),
+        .commit_i   ({LAGS{commit}}),
+        .restore_i  ({LAGS{restore}}),
         .held_o     (held[lane]),
         .committed_o(committed[lane])
     );
@@ -320,6 +369,28 @@ module tic_msd_est
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Reference decode
+  // The enables as the accumulator stage would decode them from its own registers, which every
+  // lane's copy must equal.
+  logic [GROUPS-1:0] below_block;
+  logic [GROUPS-1:0] group_add;  // C takes the slot
+
+  always_comb begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      below_block[group] = acc_window_q[group] || (count_base[group] & acc_mask_q) == '0;
+      group_add[group]   = count_add[group] && (!acc_block_q[group] || below_block[group]);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_enable_assert
+    for (genvar lag = 0; lag < LAGS; lag++) begin : gen_lag
+      `TIC_MSD_EST_ASSERT(a_add_copy,
+                          gen_lane[lane].add[lag] == group_add[gen_lane[lane].acc_group])
+      `TIC_MSD_EST_ASSERT(a_clear_copy,
+                          gen_lane[lane].clear[lag] == group_clear[gen_lane[lane].acc_group])
+    end
+  end
+
   logic [GROUPS-1:0][ELIG_COUNT_W-1:0] block_adds_q;  // block-mode adds since the clear
   logic [GROUPS-1:0][ELIG_COUNT_W-1:0] block_adds_committed_q;
   logic [GROUPS-1:0][ELIG_COUNT_W-1:0] block_adds_base;

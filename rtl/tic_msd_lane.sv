@@ -21,10 +21,11 @@ module tic_msd_lane
     input logic [ROUND_W-1:0] round_i,  // 2^(k - 17), or 0 when k <= 16
     // Accumulator stage, slot n in the cycle before edge n + 48
     input logic [LAGS-1:0][SHIFTS-1:0] select_i,  // per lag, static over a window
-    input logic add_i,
-    input logic clear_i,
-    input logic commit_i,
-    input logic restore_i,
+    // One input per lag, so that no single net inside the lane drives all its accumulators
+    input logic [LAGS-1:0] add_i,
+    input logic [LAGS-1:0] clear_i,
+    input logic [LAGS-1:0] commit_i,
+    input logic [LAGS-1:0] restore_i,
     output acc_t [LAGS-1:0] held_o,
     output acc_t [LAGS-1:0] committed_o
 );
@@ -95,10 +96,10 @@ module tic_msd_lane
         .rst_ni     (rst_ni),
         .select_i   (select_i[lag]),
         .term_i     (ACC_W'(term_q[lag])),
-        .add_i      (add_i),
-        .clear_i    (clear_i),
-        .commit_i   (commit_i),
-        .restore_i  (restore_i),
+        .add_i      (add_i[lag]),
+        .clear_i    (clear_i[lag]),
+        .commit_i   (commit_i[lag]),
+        .restore_i  (restore_i[lag]),
         .held_o     (held_o[lag]),
         .committed_o(committed_o[lag])
     );
