@@ -202,7 +202,7 @@ module tic_msd
   logic [GROUPS-1:0] clear_pending_q;
   logic [GROUPS-1:0] sequencer_clear;
 
-  assign sequencer_clear = {GROUPS{cur_first_q}} & (clear_pending_q | ctrl_i.clear | ctrl_i.track);
+  assign sequencer_clear = {GROUPS{cur_first_q}} & (clear_pending_q | ctrl_i.clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,7 +19,7 @@ module tic_msd_est
     input sample_t [LANES-1:0] z_i,
     // Parameters of the window at the tap, from the cycle after edge S + 17 on
     input logic [GROUPS-1:0] block_i,
-    input logic [GROUPS-1:0] window_i,  // block mode without the 2^b limit
+    input logic [GROUPS-1:0] window_i,  // window mode, cleared at its first slot, no 2^b limit
     input logic [ELIG_COUNT_W-1:0] block_mask_i,  // count bits at or above 2^b
     input logic [4:0] beta_k_i,
     input logic [LEFT_SHIFT_W-1:0] left_i,
@@ -215,9 +215,12 @@ module tic_msd_est
     end
   end
 
+  // Window mode clears a group on its window's first slot by the mode latched for that window. The
+  // track level at the tap is taken one cycle before the mode and can differ from it.
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      group_clear[group] = acc_flags_q.live && (acc_flags_q.restart || acc_flags_q.clear[group]);
+      group_clear[group] = acc_flags_q.live && (acc_flags_q.restart || acc_flags_q.clear[group] ||
+          (acc_flags_q.first && acc_window_q[group]));
       count_base[group] = group_clear[group] ? '0 : count_q[group];
       count_add[group] = acc_flags_q.live && acc_flags_q.eligible[group];
       count_next[group] = count_base[group] +
@@ -275,7 +278,8 @@ module tic_msd_est
 
   always_comb begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
-      early_clear[group] = term_flags_q.live && (term_flags_q.restart || term_flags_q.clear[group]);
+      early_clear[group] = term_flags_q.live && (term_flags_q.restart ||
+          term_flags_q.clear[group] || (term_flags_q.first && acc_window_d[group]));
       early_base[group] = early_clear[group] ? '0 : count_d[group];
       early_add[group] = term_flags_q.live && term_flags_q.eligible[group] &&
           (!acc_block_d[group] || acc_window_d[group] || (early_base[group] & acc_mask_d) == '0);

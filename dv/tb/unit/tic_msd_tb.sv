@@ -40,6 +40,7 @@ module tic_msd_tb;
     bit         latched;
     cal_cfg_t   cfg;
     logic [1:0] block;
+    logic [1:0] window;   // window mode, before block mode
   } window_rec_t;
 
   typedef struct {
@@ -125,6 +126,8 @@ module tic_msd_tb;
   bit s4_test;
   bit block_test;
   bit clip_test;
+  bit window_test;
+  real p_track;
 
   // MODEL STATE
   longint live[LANES][LAGS];
@@ -161,6 +164,12 @@ module tic_msd_tb;
   longint restores;
   longint clears;
   longint late_clears;  // requested in the cycle before the window start
+  longint window_clears;
+  longint window_updates;
+  longint window_commits;
+  longint window_restores;
+  longint window_nonzero_restores;  // live sum dropped by a failed window
+  longint edge_track_changes;  // track changed at edge S + 16 or in the cycle before it
 
   // Inputs driven for the cycle before the edge being modelled
   cal_cfg_t drv_cfg;
@@ -280,7 +289,10 @@ module tic_msd_tb;
         for (int lag = 0; lag < LAGS; lag++) begin
           longint u;
           u = diff_sq(n, g, c, lag + 1);
-          if (rec.block[g]) begin
+          if (rec.window[g]) begin
+            live[g*k+c][lag] += u;
+            if (c == 0 && lag == 0) window_updates++;
+          end else if (rec.block[g]) begin
             if (count[g] < (1 << b)) live[g*k+c][lag] += u;
             else if (c == 0 && lag == 0) block_full_slots++;
           end else begin
@@ -339,6 +351,15 @@ module tic_msd_tb;
           clears++;
         end
       end
+      // Window mode clears C and the count, live and committed, at every window start
+      if (place[n%RING].first) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (acc_rec.window[g]) begin
+            clear_group(g, slot_at(n).mode);
+            window_clears++;
+          end
+        end
+      end
       update_slot(n);
     end
 
@@ -358,6 +379,9 @@ module tic_msd_tb;
                 committed[g*k+c][lag] = live[g*k+c][lag];
                 held[g*k+c][lag]      = live[g*k+c][lag];
               end else begin
+                if (acc_rec.window[g] && c == 0 && lag == 0 && live[g*k+c][lag] != 0) begin
+                  window_nonzero_restores++;
+                end
                 live[g*k+c][lag] = committed[g*k+c][lag];
               end
             end
@@ -366,6 +390,8 @@ module tic_msd_tb;
         if (g < groups_of(d.mode)) begin
           if (d.pass[g]) commits++;
           else restores++;
+          if (acc_rec.window[g] && d.pass[g]) window_commits++;
+          if (acc_rec.window[g] && !d.pass[g]) window_restores++;
         end
         if (d.pass[g]) begin
           count_committed[g] = count[g];
@@ -405,6 +431,7 @@ module tic_msd_tb;
       rec.latched  = 1'b1;
       rec.cfg      = drv_cfg;
       rec.block    = drv_cfg.recursive ? '0 : drv_ctrl.acquire;
+      rec.window   = drv_ctrl.track;
       windows[s-2] = rec;
       tap_rec      = rec;
     end
@@ -424,6 +451,7 @@ module tic_msd_tb;
         fresh.latched = 1'b0;
         fresh.cfg = '0;
         fresh.block = '0;
+        fresh.window = '0;
         windows[s] = fresh;
         start_at[s+16] = 1'b1;
         if (cur.restart) restart_at[s+16] = 1'b1;
@@ -707,6 +735,25 @@ module tic_msd_tb;
       ctrl.clear = ctrl.clear | flip;
     end
 
+    // Tracking starts and stops, also in the cycles on either side of edge S + 16, where the bank
+    // mode of the window is set
+    if (!s4_test && !block_test) begin
+      if (decide_at.exists(edge_number) && $urandom_range(0, 5) == 0) begin
+        ctrl.track = ctrl.track ^ 2'($urandom_range(1, 3));
+      end
+      if (start_at.exists(edge_number) && $urandom_range(0, 7) == 0) begin
+        ctrl.track = ctrl.track ^ 2'($urandom_range(1, 3));
+        edge_track_changes++;
+      end
+      if (start_at.exists(edge_number + 1) && $urandom_range(0, 7) == 0) begin
+        ctrl.track = ctrl.track ^ 2'($urandom_range(1, 3));
+        edge_track_changes++;
+      end
+      if (real'($urandom_range(0, 99999)) < p_track * 1.0e5) begin
+        ctrl.track = ctrl.track ^ 2'($urandom_range(1, 3));
+      end
+    end
+
     drv_cfg      = cfg;
     drv_ctrl     = ctrl;
     drv_decision = decision;
@@ -719,16 +766,18 @@ module tic_msd_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($urandom(seed));
 
-    s4_test    = test_name == "s4" || test_name == "s4_tone";
-    clip_test  = test_name == "clip_full";
-    block_test = test_name == "block_full" || clip_test;
-    p_restart  = 0.0003;
-    p_invalid  = 0.05;
-    p_clip     = 0.004;
-    p_disc     = 0.02;
-    p_clear    = 0.002;
-    slots      = 200000;
-    gen_mode   = MODE_SINGLE;
+    s4_test     = test_name == "s4" || test_name == "s4_tone";
+    clip_test   = test_name == "clip_full";
+    window_test = test_name == "window" || test_name == "window_full";
+    block_test  = test_name == "block_full" || test_name == "window_full" || clip_test;
+    p_restart   = 0.0003;
+    p_invalid   = 0.05;
+    p_clip      = 0.004;
+    p_disc      = 0.02;
+    p_clear     = 0.002;
+    p_track     = 0.0002;
+    slots       = 200000;
+    gen_mode    = MODE_SINGLE;
     if (test_name == "dual") gen_mode = MODE_DUAL;
     if (test_name == "busy") begin
       p_restart = 0.003;
@@ -741,6 +790,13 @@ module tic_msd_tb;
     cfg.beta_k = 5'd8;
     cfg.block_log2 = 5'd13;
     ctrl = '0;
+    if (test_name == "window") begin
+      // Window mode in both groups from the start, decisions passing and failing at random
+      gen_mode = MODE_DUAL;
+      ctrl.track = 2'b11;
+      p_restart = 0.0001;
+      p_track = 0.0;
+    end
 
     if (s4_test) begin
       // Recursive mode at k = 20 with a full-scale input, far past the point where a
@@ -754,11 +810,13 @@ module tic_msd_tb;
       slots = 1100000;
     end
     if (block_test) begin
-      // Block mode at the largest N with the largest difference on every pair
+      // Block mode at the largest N with the largest difference on every pair. In window mode the
+      // sum runs over the whole window of 2^16 slots, which comes closest to 2^48.
       style = STYLE_ALTERNATE;
       cfg.block_log2 = 5'(BLOCK_LOG2_MAX);
       cfg.window_log2 = 5'(WINDOW_LOG2_MAX);
       ctrl.acquire = 2'b11;
+      ctrl.track = test_name == "window_full" ? 2'b11 : 2'b00;
       cfg.recursive = 1'b0;
       gen_mode = clip_test ? MODE_DUAL : MODE_SINGLE;
       slots = 3 * (1 << WINDOW_LOG2_MAX);
@@ -788,6 +846,7 @@ module tic_msd_tb;
     tap_rec.latched = 1'b0;
     tap_rec.cfg = '0;
     tap_rec.block = '0;
+    tap_rec.window = '0;
     term_rec = tap_rec;
     acc_rec = tap_rec;
 
@@ -815,8 +874,18 @@ module tic_msd_tb;
     $display(
         "block slots past N %0d, rounded %0d, commits %0d, restores %0d, clears %0d (%0d late)",
         block_full_slots, rounded_updates, commits, restores, clears, late_clears);
+    $display("window mode: %0d clears, %0d group updates, %0d commits, %0d restores (%0d nonzero)",
+             window_clears, window_updates, window_commits, window_restores,
+             window_nonzero_restores);
+    $display("track changes beside edge S + 16: %0d", edge_track_changes);
     if (windows_done == 0 || (eligible_updates == 0 && !clip_test)) begin
       fail("the run exercised no window");
+    end
+    if (window_test && (window_clears == 0 || window_updates == 0 || window_commits == 0)) begin
+      fail("the run exercised no window-mode window");
+    end
+    if (test_name == "window" && window_nonzero_restores == 0) begin
+      fail("no failed window-mode window dropped a sum");
     end
     if (errors == 0) $display("PASS %0d cycles checked", checks);
     else $display("FAIL %0d errors", errors);
