@@ -320,3 +320,18 @@ says. They are kept here so that every fix has its test.
        the last acquisition block, and a learner arms only after an update at the gain floor.
      - ``cal_rmse_single``, ``cal_rmse_dual``, ``track_learn_single``, ``track_learn_dual``, unit
        ``tic_trim_tb``, ``make theory``.
+   * - F9
+     - medium
+     - Large build, ``tic_msd`` alone: the add and clear of every accumulator were decoded behind the
+       group's count compare and reached 288 to 297 loads per net, -377.9 ps at 2.35 ns.
+     - The add and clear of a slot are decoded one cycle earlier from the next-state values and held in
+       a register per lane and lag. The decode of the accumulator stage stays in simulation as an
+       assertion on every copy.
+     - Unit ``tic_msd_tb`` (both sizes), ``msd_overflow``, ``cal_experiment1``, ``make synth-large
+       TOP=tic_msd``.
+   * - F10
+     - medium
+     - Window mode of the MSD bank with TRACK changing at edge S + 16: the clear followed the track level
+       one cycle before the window's latched bank mode, so a window could sum onto the previous one.
+     - The window-mode clear follows the bank mode latched for the window.
+     - Unit ``tic_msd_tb`` (random case toggling TRACK, cases ``window`` and ``window_full``).
