@@ -864,10 +864,15 @@ class tic_test_audit_accept extends tic_audit_test;
   localparam int MoveCodes = 3;  // codes of the move that pushes d of the lane past the threshold
   int lane;  // channel of group 0 that the moves and the tracking events act on
   int settle;
+  int threshold;  // TRIM_THRESHOLD of the cases
+  int accepted_cases;
+  int dropped_cases;
 
   function new(virtual tic_tb_if vif, longint unsigned seed);
     super.new("audit_accept", vif, seed);
     watchdog_cycles = 2000000;
+    accepted_cases = 0;
+    dropped_cases = 0;
   endfunction
 
   function int sign_of_skew(int d);
@@ -896,7 +901,7 @@ class tic_test_audit_accept extends tic_audit_test;
 
   function bit lane_large();
     int d = sb.model.work[sb.model.mode].skew[lane];
-    return (d < 0 ? -d : d) >= sb.model.regs.threshold + 600;
+    return (d < 0 ? -d : d) >= threshold + 600;
   endfunction
 
   function bit applied_on(longint slot);
@@ -975,20 +980,40 @@ class tic_test_audit_accept extends tic_audit_test;
           ));
   endtask
 
-  // A software move of the lane far enough to put its d past the threshold, landed
+  // A software move of the lane far enough to put its d past the threshold, landed. Tracking
+  // events pull such a d back by one step per window and move a code each time, which unstages a
+  // move, so the threshold is raised to the skew limit around the push and restored after it. The
+  // first window that starts with the threshold restored then sees d past it, with the codes as
+  // staged, and the tracking events of earlier windows have all landed.
   task push_lane();
     int codes;
+    wr(ADDR_TRIM_THRESHOLD, 32'(SKEW_LIMIT));
+    wait_window_after(last_apb_slot());
+    wait_slot(sb.model.last_decision.first - 1 + EVENT_EDGE + 1);
     model_sync();
     if (sb.model.event_busy) wait_event_done(600);
-    if (lane_large()) return;
-    codes = move_codes(1);
-    stage_codes(codes);
-    freeze(1);
-    wr(ADDR_TRIM_MOVE, 1);
-    freeze(0);
-    wait_event_done(600);
-    stage_codes(0);
+    if (!lane_large()) begin
+      codes = move_codes(1);
+      stage_codes(codes);
+      freeze(1);
+      wr(ADDR_TRIM_MOVE, 1);
+      freeze(0);
+      wait_event_done(600);
+      check(lane_large(), $sformatf(
+            "move of %0d codes puts d of lane %0d past the threshold (%0d)",
+            codes,
+            lane,
+            sb.model.work[sb.model.mode].skew[lane]
+            ));
+      stage_codes(0);
+    end
+    wr(ADDR_TRIM_THRESHOLD, 32'(threshold));
   endtask
+
+  function void count_case(bit accept);
+    if (accept) accepted_cases++;
+    else dropped_cases++;
+  endfunction
 
   // Busy bit read at edge k + 2, the first read that shows an event accepted at edge k, then the
   // drop flag and the lane's d as the request found it
@@ -1060,6 +1085,7 @@ class tic_test_audit_accept extends tic_audit_test;
     stage_codes(codes);
     wait_tracked(longint'(MOVE_PREP) + 80, codes, on_request, w);
     if (w == null) return;
+    count_case(!on_request);
     k = w.last + EVENT_EDGE;
     land = on_request ? k : k - 1;
     move_slot = land - 1 - longint'(settle) - longint'(MOVE_PREP);
@@ -1097,6 +1123,15 @@ class tic_test_audit_accept extends tic_audit_test;
     expect_landed(w, !on_request, code + codes, step, d_request, tag);
   endtask
 
+  // Offsets staged as they stand, ahead of the push, because the transfers take longer than a window
+  task stage_offsets();
+    bit [31:0] data;
+    for (int l = 0; l < LANES; l++) begin
+      rd(BASE_OFFSET + 4 * l, data);
+      wr(BASE_OFFSET_STAGE + 4 * l, data);
+    end
+  endtask
+
   // Offset apply at frame sync taken on slot k - 1 (accepted) or on slot k (dropped)
   task apply_case(bit on_request);
     tic_window w;
@@ -1107,12 +1142,9 @@ class tic_test_audit_accept extends tic_audit_test;
     int d_request;
     bit [31:0] data;
     string tag = on_request ? "apply taken on slot k" : "apply taken on slot k - 1";
-    for (int l = 0; l < LANES; l++) begin
-      rd(BASE_OFFSET + 4 * l, data);
-      wr(BASE_OFFSET_STAGE + 4 * l, data);
-    end
     wait_tracked(40, 0, 1, w);
     if (w == null) return;
+    count_case(!on_request);
     k = w.last + EVENT_EDGE;
     take = on_request ? k : k - 1;
     wr(ADDR_ERR, 32'h3F);
@@ -1141,6 +1173,7 @@ class tic_test_audit_accept extends tic_audit_test;
     string tag = after ? "TRIM_STEP written at edge k + 1" : "TRIM_STEP written at edge k";
     wait_tracked(40, 0, 1, w);
     if (w == null) return;
+    count_case(1);
     k = w.last + EVENT_EDGE;
     rd(BASE_TRIM_CODE + 4 * lane, data);
     code = int'(data);
@@ -1168,8 +1201,10 @@ class tic_test_audit_accept extends tic_audit_test;
     landing_case(0);
     push_lane();
     landing_case(1);
+    stage_offsets();
     push_lane();
     apply_case(0);
+    stage_offsets();
     push_lane();
     apply_case(1);
     push_lane();
@@ -1179,6 +1214,7 @@ class tic_test_audit_accept extends tic_audit_test;
   endtask
 
   virtual task body();
+    bit [31:0] data;
     env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
     env.fe.noise_rms = 1.0;
     tone_inputs(1500.0);
@@ -1186,12 +1222,19 @@ class tic_test_audit_accept extends tic_audit_test;
     hw_reset();
     settle = rng.range(1, 5);
     set_settle(settle);
+    rd(ADDR_TRIM_THRESHOLD, data);
+    threshold = int'(data);
     wr(ADDR_ACQ_SETTLED, 2);
     wr(ADDR_ACQ_PASSES, 1);
     set_est(1, 6, 7);
     rounds();
     switch_mode_now(1);
     rounds();
+    check(accepted_cases == 8 && dropped_cases == 4, $sformatf(
+          "acceptance cases run: %0d of 8 with the request accepted, %0d of 4 with it dropped",
+          accepted_cases,
+          dropped_cases
+          ));
     read_working_set_all();
     read_plane_status();
     model_sync();
@@ -1203,11 +1246,14 @@ endclass
 
 // 7. TRACKER START ON THE FIRST WINDOW SUM
 // In TRACK the MSD bank sums each window, and the tracker runs on a window with a committed count of
-// at least 2^(w - 1). BETA_K no longer delays the start, so the first update comes on the first
-// qualified window after the clear that starts tracking, whatever BETA_K. SKEW is read between that
+// at least 2^(w - 1). The landing on slot L of the last acquisition event clears C at the first window
+// start S >= L, and no tracker update comes before that clear reaches the estimators. The first
+// update must therefore fall on the first window with S >= L that qualifies with enough eligible
+// slots, whatever BETA_K, and no window that starts before L may update. SKEW is read between that
 // decision and its write-backs, and again after them, and the scoreboard holds both reads to the
 // model.
 class tic_test_audit_track_start extends tic_audit_test;
+  localparam longint Settle = 5;
   int beta;
 
   function new(virtual tic_tb_if vif, longint unsigned seed);
@@ -1221,6 +1267,9 @@ class tic_test_audit_track_start extends tic_audit_test;
     int earlier[LANES];
     int moved = 0;
     int skipped = 0;
+    int before_clear = 0;
+    int early_updates = 0;
+    longint land = -1;
     longint needed;
     longint window;
     tic_window update = null;
@@ -1232,30 +1281,55 @@ class tic_test_audit_track_start extends tic_audit_test;
     hw_reset();
     wr(ADDR_ACQ_SETTLED, 2);
     wr(ADDR_ACQ_PASSES, 1);
-    set_settle(5);
+    set_settle(int'(Settle));
     set_est(1, beta, 7);
 
     // one pass, then tracking
     for (int i = 0; i < 200 && sb.model.seq[0][0].state != SEQ_TRACK; i++) wait_decisions(1);
     check(sb.model.seq[0][0].state == SEQ_TRACK, "group 0 reaches TRACK after one pass");
+    if (sb.model.land_slots.size() > 0) land = sb.model.land_slots[$];
+    check(land >= 0 && flags.strobe_edges.size() > 0 &&
+              flags.strobe_edges[$] == slot_edge(land - Settle), $sformatf(
+          "acquisition landing on slot %0d, its strobe seen at edge S + %0d of it",
+          land,
+          (flags.strobe_edges.size() > 0) ? flags.strobe_edges[$] - slot_edge(land - Settle) : -1
+          ));
 
-    // first tracker update
+    // Windows that start before the landing belong to the pass and must not update. From the first
+    // window start at or after the landing, every window that qualifies with at least 2^(w - 1)
+    // eligible slots must update.
     for (int i = 0; i < 700 && update == null; i++) begin
       tic_window w;
       wait_decisions(1);
       w = sb.model.last_decision;
+      needed = (longint'(1) << w.cfg.window_log2) >> 1;
+      if (w.first < land) begin
+        before_clear++;
+        if (w.tracker_ran[0]) early_updates++;
+        continue;
+      end
       if (w.tracker_ran[0]) update = w;
-      else if (w.passed[0] && !sb.model.seq[0][0].wait_clear) skipped++;
+      else if (w.passed[0] && w.eligible[0] >= needed) skipped++;
     end
+    note($sformatf(
+         "landing on slot %0d, %0d windows decided in TRACK that started before it",
+         land,
+         before_clear
+         ));
+    check(early_updates == 0, $sformatf(
+          "no tracker update on a window that started before the landing (%0d seen)", early_updates));
     check(update != null, $sformatf("a tracker update within 700 windows at BETA_K %0d", beta));
     if (update == null) return;
     window = longint'(1) << update.cfg.window_log2;
     needed = window >> 1;
     check(update.eligible[0] >= needed && update.eligible[0] <= window && skipped == 0, $sformatf(
-          "first update on a window of %0d eligible slots (2^(w - 1) = %0d), %0d qualified windows before it",
+          "first update on window %0d..%0d of %0d eligible slots (2^(w - 1) = %0d), %0d qualified windows from slot %0d before it",
+          update.first,
+          update.last,
           update.eligible[0],
           needed,
-          skipped
+          skipped,
+          land
           ));
     check(slot_now() + 3 * LANES + 16 < update.last + WRITE_EDGE + 2 * LANES,
           "SKEW read before the window's skew write-backs");

@@ -3335,19 +3335,26 @@ package tic_tests_pkg;
 
   // 15. QUALIFICATION CASES
   class tic_test_qual_cases extends tic_cal_test;
+    localparam real CommonOffset = 5.0;  // LSB
+    localparam int Kinds = 10;
     tic_tap_probe probe;
+    int cases_checked[Kinds];
 
     function new(virtual tic_tb_if vif, longint unsigned seed);
       super.new("qual_cases", vif, seed);
       watchdog_cycles = 400000;
+      foreach (cases_checked[kind]) cases_checked[kind] = 0;
     endfunction
 
     // Set the input of a group: 0 tone, 1 tone at fs/K, 2 tone at an odd multiple of fs/(2K),
     // 3 tone near fs/2, 4 silence, 5 white noise, 6 and 7 tones inside and outside the band that
-    // the variance-spread check refuses around an odd multiple of fs/(2K)
+    // the variance-spread check refuses around an odd multiple of fs/(2K), 8 silence with the
+    // group's offsets cleared, 9 the same with a common converter offset
     task set_input(int g, int kind);
       int k = channels();
+      real common = (kind == 9) ? CommonOffset * ((rng.range(0, 1) == 0) ? -1.0 : 1.0) : 0.0;
       env.fe.set_silence(g);
+      for (int c = 0; c < k; c++) env.fe.offset[env.fe.lane_map[g*k+c]] = common;
       case (kind)
         6, 7: env.fe.add_tone(g, 1500.0, real'((k == 4) ? 1 : 3) / real'(2 * k) + spread_offset(kind), 0.3927);
         0: env.fe.add_tone(g, 1500.0, 0.0731 + 0.04 * real'(g), 0.4);
@@ -3357,7 +3364,7 @@ package tic_tests_pkg;
           env.fe.add_tone(g, 1500.0, real'(multiple) / real'(2 * k), 0.3927);
         end
         3: env.fe.add_tone(g, 1500.0, 0.49, 0.7);
-        4: ;
+        4, 8, 9: ;
         default: env.fe.set_white(g, 300.0);
       endcase
     endtask
@@ -3380,11 +3387,17 @@ package tic_tests_pkg;
         2: return "tone at an odd multiple of fs/2K";
         3: return "tone at 0.49 fs";
         4: return "silence";
+        8: return "silence, offsets cleared";
+        9: return "silence with a common offset";
         default: return "white noise";
       endcase
     endfunction
 
-    // Bits that must fail for an input kind, and bits that must pass
+    // Bits that must fail for an input kind, and bits that must pass. Plain silence keeps the
+    // offsets that the loops left on the tone, a pattern with zero group mean, so its output power
+    // can pass the floor, and then the pattern fails the variance ratio. It must fail, but which
+    // checks fail follows from the stream alone. A common offset stays in the output, because the
+    // loops hold the group mean of the offsets at zero, and it passes the power floor.
     function bit [6:0] must_fail(int kind);
       case (kind)
         6: return 7'b1000000;
@@ -3392,8 +3405,8 @@ package tic_tests_pkg;
         1: return 7'b0100000;
         2: return 7'b1000000;
         3: return 7'b0000110;
-        4: return 7'b0001100;
-        5: return 7'b0000100;
+        8: return 7'b0001100;
+        5, 9: return 7'b0000100;
         default: return 7'b0000000;
       endcase
     endfunction
@@ -3405,8 +3418,107 @@ package tic_tests_pkg;
         6: return 7'b0111111;
         1: return (channels() == 4) ? 7'b0011101 : 7'b0011111;
         2: return 7'b0111111;
+        9: return 7'b0111011;
         default: return 7'b0010000;
       endcase
+    endfunction
+
+    function bit must_refuse(int kind);
+      return kind != 0 && kind != 7;
+    endfunction
+
+    // Offsets of the silent groups of kinds 8 and 9 staged as zero, the others as they stand, and
+    // applied while frozen
+    task clear_offsets(int kinds[2]);
+      bit [31:0] data;
+      bit any = 0;
+      int groups = LANES / channels();
+      for (int g = 0; g < groups; g++) if (kinds[g] == 8 || kinds[g] == 9) any = 1;
+      if (!any) return;
+      for (int l = 0; l < LANES; l++) begin
+        int kind = kinds[l/channels()];
+        rd(BASE_OFFSET + 4 * l, data);
+        wr(BASE_OFFSET_STAGE + 4 * l, (kind == 8 || kind == 9) ? 32'h0 : data);
+      end
+      apply_now(3'b001);
+      for (int l = 0; l < LANES; l++) begin
+        int kind = kinds[l/channels()];
+        if (kind == 8 || kind == 9) rd_expect(BASE_OFFSET + 4 * l, 32'h0);
+      end
+    endtask
+
+    // Fail reasons of group g from the recorded stream of window first..last, by the checks of the
+    // qualification table. The wrap pairs of the first slot use the slot before the window.
+    function bit [6:0] stream_reasons(int g, longint first, longint last, cal_regs_t cfg,
+                                      output bit complete, output string stats);
+      int k = channels();
+      int kappa = $clog2(k);
+      int lo = g * k;
+      int w = cfg.window_log2;
+      longint window = longint'(1) << w;
+      longint sc1 = 0;
+      longint sc2 = 0;
+      longint sp = 0;
+      longint clips = 0;
+      longint s1[LANES];
+      longint s2[LANES];
+      longint variance[LANES];
+      longint sum_s1 = 0;
+      longint sv = 0;
+      longint group_var;
+      bit [6:0] reasons = '0;
+      stats = "";
+      complete = 1;
+      for (longint n = first - 1; n <= last; n++)
+      if (!probe.data.exists(n)) begin
+        stats = $sformatf("slot %0d not recorded", n);
+        complete = 0;
+        return '0;
+      end
+      for (int c = 0; c < k; c++) begin
+        s1[c] = 0;
+        s2[c] = 0;
+      end
+      for (longint n = first; n <= last; n++) begin
+        if (((probe.clip[n] >> lo) & ((LANES'(1) << k) - LANES'(1))) != 0) clips++;
+        for (int c = 0; c < k; c++) begin
+          longint z = longint'(probe.z(n, lo + c));
+          s1[c] += z;
+          s2[c] += z * z;
+          for (int lag = 1; lag <= 2; lag++) begin
+            longint other = (c >= lag) ? longint'(probe.z(n, lo + c - lag)) :
+                longint'(probe.z(n - 1, lo + c - lag + k));
+            if (lag == 1) sc1 += (z - other) * (z - other);
+            else sc2 += (z - other) * (z - other);
+          end
+        end
+      end
+      for (int c = 0; c < k; c++) begin
+        variance[c] = (window * s2[c] - s1[c] * s1[c]) >>> (2 * w);
+        sv += variance[c];
+        sum_s1 += s1[c];
+        sp += s2[c];
+      end
+      group_var = (longint'(k) * window * sp - sum_s1 * sum_s1) >>> (2 * w + 2 * kappa);
+      reasons[0] = !(sc1 * 16384 >= sp * cfg.bw_lo);
+      reasons[1] = !(sc1 * 16384 <= sp * cfg.bw_hi);
+      reasons[2] = !(sc2 * 4096 > sc1 * cfg.lag);
+      reasons[3] = !(sp >= cfg.power * (longint'(1) << (w + kappa)));
+      reasons[4] = !(clips < cfg.clip);
+      reasons[5] = !(sv * 65536 > cfg.var_min * longint'(k) * group_var);
+      for (int c = 0; c < k; c++) begin
+        longint spread = longint'(k) * variance[c] - sv;
+        if (spread < 0) spread = -spread;
+        if (spread * 65536 > cfg.spread * sv) reasons[6] = 1;
+      end
+      stats = $sformatf(
+          "SC2/SC1 %.3f, power per sample %.1f, group mean %.1f, SV/(K G) %.3f",
+          (sc1 == 0) ? 0.0 : real'(sc2) / real'(sc1),
+          real'(sp) / real'(window * k),
+          real'(sum_s1) / real'(window * k),
+          (group_var == 0) ? 0.0 : real'(sv) / (real'(k) * real'(group_var))
+      );
+      return reasons;
     endfunction
 
     // Apply input kinds to the groups, wait for two clean windows and check the decision. The
@@ -3418,6 +3530,7 @@ package tic_tests_pkg;
       bit [31:0] data;
       int offset_before[LANES];
       int gain_before[LANES];
+      tic_window decided;
       int offset_after[LANES];
       int gain_after[LANES];
       longint changed;
@@ -3426,8 +3539,11 @@ package tic_tests_pkg;
       kinds[0] = kind0;
       kinds[1] = kind1;
       freeze(1);
+      clear_offsets(kinds);
       for (int g = 0; g < groups; g++) set_input(g, kinds[g]);
       changed = slot_now() + 2;
+      probe.arm(sb.model.slot0_edge, changed - 2,
+                changed + 6 * (longint'(1) << sb.model.regs.window_log2));
       model_sync();
       while (sb.model.window == null || sb.model.window.first <= changed) begin
         wait_slots(8);
@@ -3440,22 +3556,47 @@ package tic_tests_pkg;
       read_offsets_gains(offset_before, gain_before);
       wait_window_after(sb.model.last_decision.last);
       rd(ADDR_QUAL_STATUS, status);
+      decided = sb.model.last_decision;
       rd(ADDR_IRQ_STATUS, data);
       read_offsets_gains(offset_after, gain_after);
+      check(decided.first > changed && slot_now() < decided.last + DECIDE_EDGE + 256 &&
+                decided.cfg.window_log2 <= 10, $sformatf(
+            "QUAL_STATUS read after the decision of window %0d..%0d and before the next one",
+            decided.first,
+            decided.last
+            ));
       for (int g = 0; g < groups; g++) begin
         bit [6:0] reasons = status[8*g+:7];
         bit passed = status[8*g+7];
         int first = g * channels();
         bit moved = 0;
+        string stats;
+        bit complete;
+        bit [6:0] expected = stream_reasons(
+            g, decided.first, decided.last, decided.cfg, complete, stats
+        );
         note($sformatf(
-             "group %0d, %s: QUAL_STATUS reasons %b, qualified %0d",
+             "group %0d, %s: QUAL_STATUS reasons %b, qualified %0d, %s",
              g,
              case_name(
                  kinds[g]
              ),
              reasons,
-             passed
+             passed,
+             stats
              ));
+        check(complete && reasons == expected, $sformatf(
+              "group %0d %s: reasons %b, the checks on the output stream give %b",
+              g,
+              case_name(
+                  kinds[g]
+              ),
+              reasons,
+              expected
+              ));
+        if (must_refuse(kinds[g]))
+          check(!passed, $sformatf("group %0d %s fails qualification", g, case_name(kinds[g])));
+        cases_checked[kinds[g]]++;
         check((reasons & must_fail(kinds[g])) == must_fail(kinds[g]), $sformatf(
               "group %0d %s fails checks %b (reasons %b)",
               g,
@@ -3483,7 +3624,7 @@ package tic_tests_pkg;
         if (offset_before[first+c] != offset_after[first+c] ||
             gain_before[first+c] != gain_after[first+c])
           moved = 1;
-        if (must_fail(kinds[g]) != 0)
+        if (must_refuse(kinds[g]))
           check(!moved, $sformatf(
                 "group %0d %s: no offset or gain moves on a failed window", g, case_name(kinds[g])
                 ));
@@ -3544,6 +3685,19 @@ package tic_tests_pkg;
               clipped
               ));
       end
+      for (int g = 0; g < groups; g++) begin
+        string stats;
+        bit complete;
+        bit [6:0] want = stream_reasons(g, first, w.last, w.cfg, complete, stats);
+        check(complete && status[8*g+:7] == want, $sformatf(
+              "group %0d with %0d bursts: reasons %b, the checks on the output stream give %b (%s)",
+              g,
+              bursts,
+              status[8*g+:7],
+              want,
+              stats
+              ));
+      end
       wait_slots(2);
       snapshot_peek();
     endtask
@@ -3554,7 +3708,7 @@ package tic_tests_pkg;
     endtask
 
     task cases();
-      for (int kind = 1; kind <= 7; kind++) begin
+      for (int kind = 1; kind <= 9; kind++) begin
         run_case(kind, 0);
         if (channels() < LANES) run_case(0, kind);
         run_case(0, 0);
@@ -3590,6 +3744,9 @@ package tic_tests_pkg;
       rd(ADDR_IRQ_STATUS, data);
       check(data[IRQ_BIT_QUAL_LOSS0] && data[IRQ_BIT_QUAL_LOSS0+1],
             "QUAL_LOSS0 and QUAL_LOSS1 set in dual-input mode");
+      for (int kind = 0; kind < Kinds; kind++)
+      check(cases_checked[kind] > 0, $sformatf(
+            "%s checked on %0d decisions", case_name(kind), cases_checked[kind]));
     endtask
   endclass
 
