@@ -899,9 +899,9 @@ class tic_test_audit_accept extends tic_audit_test;
     return codes;
   endfunction
 
-  function bit lane_large();
+  function bit lane_large(int margin = 0);
     int d = sb.model.work[sb.model.mode].skew[lane];
-    return (d < 0 ? -d : d) >= threshold + 600;
+    return (d < 0 ? -d : d) >= threshold + 600 + margin;
   endfunction
 
   function bit applied_on(longint slot);
@@ -984,7 +984,9 @@ class tic_test_audit_accept extends tic_audit_test;
   // events pull such a d back by one step per window and move a code each time, which unstages a
   // move, so the threshold is raised to the skew limit around the push and restored after it. The
   // first window that starts with the threshold restored then sees d past it, with the codes as
-  // staged, and the tracking events of earlier windows have all landed.
+  // staged, and the tracking events of earlier windows have all landed. A d already a step past
+  // that is left, because the tracker moves it by far less than a step over the windows between,
+  // and pushing it every time would walk it to the skew limit.
   task push_lane();
     int codes;
     wr(ADDR_TRIM_THRESHOLD, 32'(SKEW_LIMIT));
@@ -992,7 +994,7 @@ class tic_test_audit_accept extends tic_audit_test;
     wait_slot(sb.model.last_decision.first - 1 + EVENT_EDGE + 1);
     model_sync();
     if (sb.model.event_busy) wait_event_done(600);
-    if (!lane_large()) begin
+    if (!lane_large(int'(STEP_RESET))) begin
       codes = move_codes(1);
       stage_codes(codes);
       freeze(1);
