@@ -555,12 +555,107 @@ came in the first 71 updates), each landing added the step error of its channel,
 armed while the channels still moved.
 
 With the count starting at 2^j the residual of the block lies 20% (K = 4) and 24% (K = 8) above the
-tracker theory over seeds 1 to 6, and 7% below it at K = 16 (seed 1). At K = 32 (seed 1) it is
-unchanged at 0.0213 Ts, 2.9 times the theory, and it stays there with tracking events turned off
-(``+TRIM_THRESHOLD=31457``). That error does not come from the start of tracking. It sits in the
-slowest spatial modes, a bow across the ring with its ends at channels 31 and 0 and about 0.017 Ts
-between the ends and the middle, which the tracker has not removed after 2^17 frames. Its cause is
-not established.
+tracker theory over seeds 1 to 6, and 7% below it at K = 16 (seed 1). At K = 32 (seed 1) it stayed
+at 0.0213 Ts with tracking events turned off (``+TRIM_THRESHOLD=31457``), a bow across the ring in the
+slowest spatial modes. The next section shows that the bow is the noise of the slowest mode pair.
+
+Slowest modes at K = 32
+-----------------------
+
+The ring solve divides spatial mode j of the lag-1 imbalance by 2 - 2 cos(2 pi j / K), so the noise of
+mode pair j (modes j and K - j) grows as 1 / sin(pi j / K). In the tracker theory at K = 32, pair 1
+holds 61% of the eq. (15) MSE (51% at K = 16). Its pattern is a sinusoid around the ring, a bow, with
+a random phase in every run. Eq. (15) is taken relative to the reference channel, whose own error
+counts K times, so the figure of one run rests mostly on two random numbers, the size of pair 1 and
+the place of the reference on it.
+
+We split the sampling error of each ``cal_rmse_single`` run of the large build (``+BUDGET``) into mode
+pairs with ``dv/python/tic_budget.py --modes`` and compared each pair with the tracker theory
+(``dv/python/tic_theory.py --modes``). The figures below are RMS amplitudes over the channels in Ts,
+relative to the group mean, at 2^17 frames, taken as RMS over the runs. The last row is the test's
+residual figure, which is eq. (15) relative to the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode pair
+     - Theory
+     - Seeds 1 to 6
+     - Seeds 7 to 18
+     - Seeds 1 to 18
+   * - 1
+     - 0.00394
+     - 0.00561
+     - 0.00463
+     - 0.00498
+   * - 2
+     - 0.00178
+     - 0.00166
+     - 0.00178
+     - 0.00174
+   * - 3
+     - 0.00119
+     - 0.00156
+     - 0.00091
+     - 0.00117
+   * - 4
+     - 0.00099
+     - 0.00103
+     - 0.00091
+     - 0.00095
+   * - 5 to 16
+     - 0.00212
+     - 0.00229
+     - 0.00217
+     - 0.00221
+   * - All
+     - 0.00506
+     - 0.00656
+     - 0.00557
+     - 0.00591
+   * - Eq. (15), residual
+     - 0.00727
+     - 0.0107
+     - 0.0082
+     - 0.0091
+
+Seeds 1 to 6 are the runs that showed the excess, so seeds 7 to 18 are the fair sample. On them the
+block lies 13% above the tracker theory in eq. (15) and 10% above it relative to the group mean, as at
+K = 4, 8 and 16 (10% to 18%). Pairs 2 to 16 agree with the theory within 5% over all 18 seeds. Pair 1
+is 18% above the theory on seeds 7 to 18, which twelve runs of two degrees of freedom exceed by chance
+about one time in ten. It is the only pair above the theory, and if that is not chance its cause was
+not found.
+
+The theory also gives the spread of the figure (``--modes``). Over six seeds the RMS of eq. (15) lies
+between 0.0053 and 0.0094 Ts in 90% of sets, and over 18 seeds between 0.0061 and 0.0085 Ts. Seeds 1
+to 6 give 0.0107 Ts, which a block at the theory reaches in 0.8% of sets and a block 10% above it in
+3%. Seed 1 (0.0182 Ts) has the largest pair 1 of the 18 runs, 0.0087 Ts, with the reference near its
+trough. Six seeds therefore cannot settle a 25% margin at K = 32.
+
+The bow follows the input noise of the seed, not the loops. Seeds 1, 2 and 5 leave 0.0182, 0.0117 and
+0.0109 Ts blind, 0.0186, 0.0146 and 0.0103 Ts without tracking events (``+TRIM_THRESHOLD=31457``) and
+0.0168, 0.0112 and 0.0109 Ts with offsets and gains from the truth (``+TRUTH_OG``). Pair 1 of seed 1 is
+0.0087, 0.0115 and 0.0078 Ts in the three runs and that of seed 2 0.0075, 0.0094 and 0.0076 Ts, each
+with its phase within 1.5 channels. Seed 5 has a small pair 1 (0.0022 Ts blind), and its figure comes
+from the reference, which lies two standard deviations from the group mean.
+
+The tracker itself gives no cause either:
+
+- The three means of the ring solve are floored, which leaves a bow with its ends at channels 0 and
+  K - 1. On random y (``--modes``) the integer solve deviates from the exact one by at most 98 LSB of y
+  at K = 32 (27 at K = 16), with a mean pattern of 70 LSB peak to peak and 18 LSB in pair 1. One LSB
+  of y is 2^-20 of the normalized error, so at the modal gain of 1.85 the loop settles 1e-5 Ts away,
+  0.2% of the noise of pair 1. S1, S2 and r stay within their widths for every y below 2^25.
+- The leakage subtracts the same value from every channel and moves no skew relative to the others.
+  The reset filter is f0 = 1 alone.
+- The gain schedule, s = min(1 + floor(log2(n + 32)), 12), is the same at K = 16 and 32, and the lag-1
+  loop gain after the ring solve is 1.85 in every mode at both.
+- The theory models the recursive state of the earlier design. The block sums each window and updates
+  from the first window in TRACK on about 90% of the windows (448 to 481 of 512 qualify), which makes
+  about 340 updates within 2^17 frames. For that loop the theory gives 0.00707 Ts in eq. (15) and
+  0.00383 Ts in pair 1, and an ideal closed loop with window sums sampled at the error it leaves
+  gives 0.00712 and 0.00412 Ts over 96 seeds (``--modes``). The quoted theory of 0.0073 Ts therefore
+  stands for the block as built.
 
 Step learning
 -------------

@@ -198,16 +198,60 @@ def report(path, points, final_mark):
     return status
 
 
+def mode_pairs(sampling):
+    """RMS over the channels of each spatial mode pair (modes j and K - j) of a sampling error pattern,
+    pairs 1 to K/2, the measure that tic_theory.py --modes prints."""
+    ways = len(sampling)
+    spectrum = np.abs(np.fft.fft(sampling - sampling.mean())) ** 2 / ways**2
+    pairs = spectrum[1 : ways // 2 + 1].copy()
+    pairs[: (ways - 1) // 2] += spectrum[ways - 1 : ways // 2 : -1]
+    return np.sqrt(pairs)
+
+
+def mode_report(path, shown, finals):
+    channels, _, _, _, _ = read_log(path)
+    if not channels:
+        print(f"{path}: no BUDGET lines (run with +BUDGET)")
+        return 1
+    print(f"== {path}")
+    last = max(mark for mark, _ in channels)
+    for g in sorted({g for mark, g in channels if mark == last}):
+        _, values = residuals(channels[(last, g)])
+        finals.append(values["sampling"])
+    print("   frames group  sampling rms (Ts)  pairs " + " ".join(f"{pair:>7d}" for pair in range(1, shown + 1))
+          + "     rest  pair 1 peak at channel")
+    for mark, g in sorted(channels):
+        _, values = residuals(channels[(mark, g)])
+        sampling = values["sampling"]
+        pairs = mode_pairs(sampling)
+        ways = len(sampling)
+        rest = math.sqrt(float(np.sum(pairs[shown:] ** 2)))
+        phase = np.angle(np.fft.fft(sampling)[1])
+        peak = (-phase * ways / (2 * np.pi)) % ways
+        print(f"   {mark:6d} {g:5d} {math.sqrt(float(np.mean(sampling**2))):18.5f}        "
+              + " ".join(f"{value:7.5f}" for value in pairs[:shown]) + f"  {rest:7.5f}  {peak:5.1f}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Error budget of calibration runs from the BUDGET lines of their logs.")
     parser.add_argument("logs", nargs="+", help="test logs run with +BUDGET")
     parser.add_argument("--points", type=int, default=8192, help="FFT length of the spur measurement")
     parser.add_argument("--frames", type=int, default=1 << 17, help="mark whose residuals give the table")
+    parser.add_argument("--modes", type=int, default=0,
+                        help="print instead the sampling error of every mark in this many spatial mode pairs")
     args = parser.parse_args()
     status = 0
+    finals = []
     for path in args.logs:
-        status |= report(path, args.points, args.frames)
+        status |= mode_report(path, args.modes, finals) if args.modes else report(path, args.points, args.frames)
+    if finals:
+        pairs = np.sqrt(np.mean([mode_pairs(sampling) ** 2 for sampling in finals], 0))
+        rms = math.sqrt(float(np.mean([np.mean(sampling**2) for sampling in finals])))
+        rest = math.sqrt(float(np.sum(pairs[args.modes :] ** 2)))
+        print(f"RMS over {len(finals)} groups at their last mark: sampling {rms:.5f} Ts, pairs "
+              + " ".join(f"{value:.5f}" for value in pairs[: args.modes]) + f", rest {rest:.5f}")
     return status
 
 

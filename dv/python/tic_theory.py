@@ -964,6 +964,16 @@ def loop_gain_section():
 # Settings of the RMSE runs: name, weights (None for lag 1 with no filter), TRACK_INIT, TRACK_FLOOR, BETA_K
 FLOOR_RUNS = (("reset weights", None, 1, 12, 12), ("0.2 fs Gaussian set", NOTE_WEIGHTS, 1, 12, 12))
 FLOOR_LONGEST = 1 << 22
+SPREAD_SEEDS = (6, 18)  # seeds per set in the spread of the block's RMSE figure
+SPREAD_SETS = 20000
+SPREAD_RNG = 15
+MODE_LOOP_UPDATES = 340  # tracker updates of the block within 2^17 frames at K = 32
+MODE_LOOP_SEEDS = 96
+MODE_LOOP_RNG = 31
+MODE_LOOP_TOLERANCE = 0.2  # about four standard deviations of the RMS over 96 seeds
+RING_TRIALS = 20000
+RING_SPAN = 200000  # about the spread of y in one window of Gaussian input
+RING_RNG = 3
 
 
 def loop_noise_variance(gains, init, floor, beta_k, windows, window_log2=LOOP_WINDOW_LOG2):
@@ -1032,6 +1042,130 @@ def tracker_floor_section():
                 f"{rmse[-1]:.5f} at {FLOOR_LONGEST}; filter {filter_text}"
             )
     print()
+
+
+def window_loop_task(arguments):
+    """Lag-1 tracker on window sums in closed loop from zero error, ideal arithmetic: each window is
+    sampled at the error left, and the update follows the gain schedule. Returns the error left."""
+    ways, updates, seed = arguments
+    rng = np.random.default_rng([MODE_LOOP_RNG, ways, seed])
+    noise = signals.noise_rms_for_snr(signals.GAUSSIAN_RMS)
+    error = np.zeros(ways)
+    for count in range(updates):
+        frames = signals.gaussian_frames(ways, WINDOW + 1, error, rng, rms=signals.GAUSSIAN_RMS)
+        frames = np.round(frames + noise * rng.standard_normal(frames.shape))
+        stream = frames.ravel()
+        msd = ((stream[ways:] - stream[ways - 1 : -1]) ** 2).reshape(WINDOW, ways).sum(0)
+        power = (frames[1:] ** 2).sum(0)
+        kappa = msd.sum() / (2.0 * power.sum())
+        deviation = msd - kappa * (power + np.roll(power, 1))
+        imbalance = (deviation - np.roll(deviation, -1)) / msd.mean()
+        error = error - 2.0 ** -schedule_shift(count, 1, 12) * ring_solve(imbalance)
+        error = error - error.mean()
+    return error
+
+
+def ring_rounding(ways, trials=RING_TRIALS):
+    """The integer ring solve of the interface specification against the exact one on random y: the largest
+    deviation, and the peak-to-peak and pair 1 of the mean deviation, in LSB of y."""
+    rng = np.random.default_rng([RING_RNG, ways])
+    kappa = ways.bit_length() - 1
+    y = rng.integers(-RING_SPAN, RING_SPAN, (trials, ways))
+    first = y - (y.sum(1, keepdims=True) >> kappa)
+    first = np.cumsum(first, 1)
+    first = first - (first.sum(1, keepdims=True) >> kappa)
+    second = np.cumsum(first, 1)
+    second = second - (second.sum(1, keepdims=True) >> kappa)
+    solved = -np.roll(second, 1, 1)
+    laplacian = 2.0 - 2.0 * np.cos(2 * np.pi * np.arange(ways) / ways)
+    laplacian[0] = 1.0
+    spectrum = np.fft.fft(y, axis=1) / laplacian
+    spectrum[:, 0] = 0.0
+    deviation = solved - np.real(np.fft.ifft(spectrum, axis=1))
+    deviation = deviation - deviation.mean(1, keepdims=True)
+    mean = deviation.mean(0)
+    return np.abs(deviation).max(), mean.max() - mean.min(), mode_amplitudes(mean)[0]
+
+
+def tracker_mode_section(ways_list=(16, 32), workers=1, loop_ways=32):
+    """Reset tracker per spatial mode at 2^17 frames: each mode pair's share of eq. (15) and its RMS amplitude
+    over the channels, the measure that tic_budget.py --modes prints for the block."""
+    model = gaussian_model()
+    window = 1 << LOOP_WINDOW_LOG2
+    pass_windows = (1 << LOOP_BLOCK_LOG2 >> LOOP_WINDOW_LOG2) + 3
+    tracked = FRAMES // window - LOOP_SETTLED - LOOP_PASSES * pass_windows
+    name, _, init, floor, beta_k = FLOOR_RUNS[0]
+    print(f"Tracker per mode: {name}, TRACK_GAIN {init}/{floor}, BETA_K {beta_k}, Gaussian input flat to 0.2 fs,")
+    print(f"{tracked} tracking windows. Mode pair j holds modes j and K - j. RMS amplitude over the channels in Ts,")
+    print("its share of the eq. (15) MSE, and the largest amplitude of one run in 1000 (Rayleigh, two degrees of")
+    print("freedom per pair)")
+    for ways in ways_list:
+        variant = Variant(name, [(1, 0)], [1.0], True)
+        _, _, spectra, skew, _ = analyse_variant(variant, ways, model)
+        variances = mode_variances(variant.weights, spectra, skew) * FRAMES / window
+        gains = modal_loop_gains(variant, np.array([1.0, 0.0, 0.0]), ways, model)
+        per_mode = loop_noise_variance(gains, init, floor, beta_k, tracked)[-1] * gains**2 * variances
+        total = 2.0 / (ways - 1) * per_mode.sum()
+        print(f"  K = {ways:2d}: eq. (15) RMSE {np.sqrt(total):.5f} Ts")
+        for pair in range(1, ways // 2 + 1):
+            modes = [pair - 1] if 2 * pair == ways else [pair - 1, ways - pair - 1]
+            power = per_mode[modes].sum()
+            amplitude = np.sqrt(power / ways)
+            print(
+                f"    pair {pair:2d}: amplitude {amplitude:.5f}, share {2.0 / (ways - 1) * power / total:.3f}, "
+                f"one in 1000 {amplitude * np.sqrt(np.log(1000.0)):.5f}"
+            )
+        spread = seed_spread(per_mode, ways)
+        print(f"    eq. (15) relative to channel 0, RMS over a set of seeds, 5%, 50% and 95% points of {SPREAD_SETS} sets: "
+              + "; ".join(f"{count} seeds " + ", ".join(f"{value:.5f}" for value in points) for count, points in spread))
+        largest, span, bow = ring_rounding(ways)
+        settled = bow / gains[0] * 2.0**-20
+        print(f"    integer ring solve against the exact one, LSB of y: largest deviation {largest:.1f}, mean pattern "
+              f"{span:.1f} peak to peak and {bow:.1f} in pair 1, which the loop settles at {settled:.1e} Ts")
+        check(settled < 0.01 * np.sqrt((per_mode[0] + per_mode[-1]) / ways), "ring solve rounding against pair 1")
+
+    # Window-sum design as the block runs it
+    # The block sums each window and updates from the first window in TRACK on about 90% of the
+    # windows, about 340 updates within 2^17 frames. The closed loop runs it with ideal arithmetic.
+    ways = loop_ways
+    variant = Variant(name, [(1, 0)], [1.0], True)
+    _, _, spectra, skew, _ = analyse_variant(variant, ways, model)
+    variances = mode_variances(variant.weights, spectra, skew) * FRAMES / window
+    gains = modal_loop_gains(variant, np.array([1.0, 0.0, 0.0]), ways, model)
+    per_mode = loop_noise_variance(gains, init, floor, 1, MODE_LOOP_UPDATES)[-1] * gains**2 * variances
+    with Pool(workers) as pool:
+        errors = np.array(pool.map(window_loop_task, [(ways, MODE_LOOP_UPDATES, seed) for seed in range(MODE_LOOP_SEEDS)]))
+    measured = np.sqrt(np.mean([mode_amplitudes(error) ** 2 for error in errors], 0))
+    relative = np.sqrt(np.mean(((errors[:, 1:] - errors[:, :1]) ** 2).sum(1) / (ways - 1)))
+    theory = [np.sqrt((per_mode[pair - 1] + per_mode[ways - pair - 1]) / ways) for pair in (1, 2, 3)]
+    expected = np.sqrt(2.0 / (ways - 1) * per_mode.sum())
+    print(f"  window sums, K = {ways}, {MODE_LOOP_UPDATES} updates from zero error: eq. (15) theory "
+          f"{expected:.5f}, closed loop over {MODE_LOOP_SEEDS} seeds {relative:.5f}; "
+          "pairs 1 to 3 theory " + ", ".join(f"{value:.5f}" for value in theory)
+          + ", closed loop " + ", ".join(f"{value:.5f}" for value in measured[:3]))
+    check(abs(relative / expected - 1.0) < MODE_LOOP_TOLERANCE, "window-sum closed loop far from its theory")
+    print()
+
+
+def seed_spread(per_mode, ways, counts=SPREAD_SEEDS, sets=SPREAD_SETS):
+    """Points of the distribution of the RMS over a number of seeds of eq. (15), relative to channel 0, for
+    independent Gaussian modes of the given variances. One mode pair dominates at K = 32, so few seeds
+    spread widely."""
+    rng = np.random.default_rng(SPREAD_RNG)
+    draws = sets * max(counts)
+    spectrum = np.zeros((draws, ways), complex)
+    for mode in range(1, ways // 2 + 1):
+        scale = np.sqrt(per_mode[mode - 1] * ways)
+        if 2 * mode == ways:
+            spectrum[:, mode] = scale * rng.standard_normal(draws)
+        else:
+            value = scale * (rng.standard_normal(draws) + 1j * rng.standard_normal(draws)) / np.sqrt(2.0)
+            spectrum[:, mode] = value
+            spectrum[:, ways - mode] = np.conj(value)
+    error = np.real(np.fft.ifft(spectrum, axis=1))
+    squares = ((error[:, 1:] - error[:, :1]) ** 2).sum(1) / (ways - 1)
+    return [(count, np.quantile(np.sqrt(squares[: sets * count].reshape(sets, count).mean(1)), (0.05, 0.5, 0.95)))
+            for count in counts]
 
 
 # LOWEST FLOOR OF THE REGISTERS
@@ -1401,11 +1535,16 @@ def main():
     parser.add_argument("--loop", action="store_true", help="the tracking loop sections only")
     parser.add_argument("--floor", action="store_true", help="the tracker floor section only")
     parser.add_argument("--best", action="store_true", help="the lowest floor of the tracker registers only")
+    parser.add_argument("--modes", action="store_true", help="the reset tracker per spatial mode only")
     args = parser.parse_args()
     start = time.time()
     try:
         if args.best:
             best_setting_section()
+            print(f"passed in {time.time() - start:.1f} s")
+            return 0
+        if args.modes:
+            tracker_mode_section(workers=args.workers)
             print(f"passed in {time.time() - start:.1f} s")
             return 0
         if args.floor:
@@ -1428,6 +1567,7 @@ def main():
             verdict_section(fixed, searched, measured, recommended_name)
             loop_gain_section()
             tracker_floor_section()
+            tracker_mode_section(workers=args.workers)
             best_setting_section()
             loop_tone_section(args.workers)
     except CheckError as error:
