@@ -569,11 +569,11 @@ a random phase in every run. Eq. (15) is taken relative to the reference channel
 counts K times, so the figure of one run rests mostly on two random numbers, the size of pair 1 and
 the place of the reference on it.
 
-We split the sampling error of each ``cal_rmse_single`` run of the large build (``+BUDGET``) into mode
-pairs with ``dv/python/tic_budget.py --modes`` and compared each pair with the tracker theory
-(``dv/python/tic_theory.py --modes``). The figures below are RMS amplitudes over the channels in Ts,
-relative to the group mean, at 2^17 frames, taken as RMS over the runs. The last row is the test's
-residual figure, which is eq. (15) relative to the reference.
+We split the sampling error of each run of the large build (``scripts/run_tests.sh --one large
+cal_rmse_single SEED +BUDGET``) into mode pairs with ``dv/python/tic_budget.py --modes`` and compared
+each pair with the tracker theory (``dv/python/tic_theory.py --modes``). The figures below are RMS
+amplitudes over the channels in Ts, relative to the group mean, at 2^17 frames, taken as RMS over the
+runs. The last row is the test's residual figure, which is eq. (15) relative to the reference.
 
 .. list-table::
    :header-rows: 1
@@ -581,56 +581,55 @@ residual figure, which is eq. (15) relative to the reference.
    * - Mode pair
      - Theory
      - Seeds 1 to 6
-     - Seeds 7 to 18
-     - Seeds 1 to 18
+     - Seeds 7 to 30
+     - Seeds 1 to 30
    * - 1
      - 0.00394
      - 0.00561
-     - 0.00463
-     - 0.00498
+     - 0.00436
+     - 0.00464
    * - 2
      - 0.00178
      - 0.00166
-     - 0.00178
-     - 0.00174
+     - 0.00154
+     - 0.00156
    * - 3
      - 0.00119
      - 0.00156
-     - 0.00091
-     - 0.00117
+     - 0.00114
+     - 0.00123
    * - 4
      - 0.00099
      - 0.00103
-     - 0.00091
-     - 0.00095
+     - 0.00108
+     - 0.00107
    * - 5 to 16
      - 0.00212
      - 0.00229
-     - 0.00217
-     - 0.00221
+     - 0.00216
+     - 0.00218
    * - All
      - 0.00506
      - 0.00656
-     - 0.00557
-     - 0.00591
+     - 0.00533
+     - 0.00560
    * - Eq. (15), residual
      - 0.00727
      - 0.0107
-     - 0.0082
-     - 0.0091
+     - 0.0079
+     - 0.0085
 
-Seeds 1 to 6 are the runs that showed the excess, so seeds 7 to 18 are the fair sample. On them the
-block lies 13% above the tracker theory in eq. (15) and 10% above it relative to the group mean, as at
-K = 4, 8 and 16 (10% to 18%). Pairs 2 to 16 agree with the theory within 5% over all 18 seeds. Pair 1
-is 18% above the theory on seeds 7 to 18, which twelve runs of two degrees of freedom exceed by chance
-about one time in ten. It is the only pair above the theory, and if that is not chance its cause was
-not found.
+Seeds 1 to 6 are the runs that showed the excess, so seeds 7 to 30 are the fair sample. On them the
+block lies 8% above the tracker theory in eq. (15) and 5% above it relative to the group mean, less
+than the 10% to 18% of K = 4, 8 and 16. Pairs 2 to 16 agree with the theory within 14% on seeds 7 to
+30. Pair 1 is 11% above the theory there, which 24 runs of two degrees of freedom exceed by chance
+about one time in seven.
 
 The theory also gives the spread of the figure (``--modes``). Over six seeds the RMS of eq. (15) lies
-between 0.0053 and 0.0094 Ts in 90% of sets, and over 18 seeds between 0.0061 and 0.0085 Ts. Seeds 1
-to 6 give 0.0107 Ts, which a block at the theory reaches in 0.8% of sets and a block 10% above it in
-3%. Seed 1 (0.0182 Ts) has the largest pair 1 of the 18 runs, 0.0087 Ts, with the reference near its
-trough. Six seeds therefore cannot settle a 25% margin at K = 32.
+between 0.0053 and 0.0094 Ts in 90% of sets, and over 24 seeds between 0.0062 and 0.0084 Ts. Seeds 1
+to 6 give 0.0107 Ts, above the 95% point even for a block 10% above the theory (0.0104 Ts). Seed 1
+(0.0182 Ts) has the largest pair 1 of the 30 runs, 0.0087 Ts, with the reference near its trough.
+Six seeds therefore cannot settle a 25% margin at K = 32.
 
 The bow follows the input noise of the seed, not the loops. Seeds 1, 2 and 5 leave 0.0182, 0.0117 and
 0.0109 Ts blind, 0.0186, 0.0146 and 0.0103 Ts without tracking events (``+TRIM_THRESHOLD=31457``) and
@@ -647,7 +646,7 @@ The tracker itself gives no cause either:
   of y is 2^-20 of the normalized error, so at the modal gain of 1.85 the loop settles 1e-5 Ts away,
   0.2% of the noise of pair 1. S1, S2 and r stay within their widths for every y below 2^25.
 - The leakage subtracts the same value from every channel and moves no skew relative to the others.
-  The reset filter is f0 = 1 alone.
+  At reset the filter passes r unchanged (f0 = 4096, f1 = f2 = 0).
 - The gain schedule, s = min(1 + floor(log2(n + 32)), 12), is the same at K = 16 and 32, and the lag-1
   loop gain after the ring solve is 1.85 in every mode at both.
 - The theory models the recursive state of the earlier design. The block sums each window and updates

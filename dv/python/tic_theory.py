@@ -964,7 +964,7 @@ def loop_gain_section():
 # Settings of the RMSE runs: name, weights (None for lag 1 with no filter), TRACK_INIT, TRACK_FLOOR, BETA_K
 FLOOR_RUNS = (("reset weights", None, 1, 12, 12), ("0.2 fs Gaussian set", NOTE_WEIGHTS, 1, 12, 12))
 FLOOR_LONGEST = 1 << 22
-SPREAD_SEEDS = (6, 18)  # seeds per set in the spread of the block's RMSE figure
+SPREAD_SEEDS = (6, 24)  # seeds per set in the spread of the block's RMSE figure
 SPREAD_SETS = 20000
 SPREAD_RNG = 15
 MODE_LOOP_UPDATES = 340  # tracker updates of the block within 2^17 frames at K = 32
