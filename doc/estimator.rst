@@ -623,7 +623,9 @@ Seeds 1 to 6 are the runs that showed the excess, so seeds 7 to 30 are the fair 
 block lies 8% above the tracker theory in eq. (15) and 5% above it relative to the group mean, less
 than the 10% to 18% of K = 4, 8 and 16. Pairs 2 to 16 agree with the theory within 14% on seeds 7 to
 30. Pair 1 is 11% above the theory there, which 24 runs of two degrees of freedom exceed by chance
-about one time in seven.
+about one time in seven. K = 16 looks the same (``cal_rmse_dual`` seeds 1 to 6 of the large build,
+12 groups, ``+BUDGET``): the residual is 0.0056 Ts, 1.08 times the theory, and pair 1 is 0.00282 Ts
+against 0.00252 Ts, 12% above it.
 
 The theory also gives the spread of the figure (``--modes``). Over six seeds the RMS of eq. (15) lies
 between 0.0053 and 0.0094 Ts in 90% of sets, and over 24 seeds between 0.0062 and 0.0084 Ts. Seeds 1
