@@ -1417,3 +1417,61 @@ comparison small dual seed 10 fell from -72.45 to -66.76 dBc. With the offset an
 the tracker start change beside it, the same run gives -71.9 dBc and every small spur run meets the
 target (``make test``). A recursion over the window sums (one step per window) would keep the
 cancellation and damp the turning residual as today's recursion does; it was not built.
+
+Windows at a change of input
+----------------------------
+
+After the schedule change three corner runs missed the spur target after some corners, while nothing
+moved during the corners themselves. We reran them with ``+BUDGET`` (lines taken from the model,
+which the scoreboard holds to the registers, so the runs keep their timing) and split each log at
+the corners. The residuals point at one window in every case:
+
+- The window that holds the start of a corner input can still pass qualification, and the loops ran
+  on it. The next window fails, so no later window corrects it. In large single seed 1 the corner-0
+  window (tone at fs/K, which looks like an offset pattern) left 0.40 LSB RMS of offset error in
+  spatial mode 1 against 0.02 LSB at the baseline. The offset family alone predicts -70.1 dBc at
+  fs/K, and -69.35 dBc was measured. At a loop gain of 2^-9 the error was still 0.38 LSB after
+  corner 4, so the misses after corners 1 and 2 are the same window.
+- Large dual seed 1 shows the same 0.40 LSB in both groups after corner 0 (-69.7 dBc measured,
+  -70.0 dBc predicted by the offsets alone).
+- In small dual seed 1 the window before the silence corner moved the offsets and gains, and the run
+  missed with -69.49 dBc. With ``+TRUTH_OG`` (offsets and gains loaded, loops at 2^-15) every corner
+  passed at this timing (worst -74.9 dBc), and with ``+TRUTH_SKEW`` the misses stayed.
+
+The loop count holds while a corner fails (OG_COUNT is unchanged across every corner), so the count
+does not restart and is not the cause. The gain floor matters only through the weight of the one
+window: at the count reached by the corners (about 520) the linear schedule gives 1/(n + 1), close to
+2^-9, so a lower floor would not have helped, and the halving schedule passed only because it took
+half as much of the window.
+
+We therefore let the loops run one window late once both loop shifts have reached 4 (Offset and gain
+loops in the interface specification). A window is taken only when the next window of the group has
+also qualified, so the window before a failing one never enters the coefficients. The loop then sees
+two windows of delay, which is stable at gains of 2^-4 and below. Early in the ramp, where the gains
+are large, the loops still run on the window just decided, and a window taken there is diluted by the
+mean of the later ones. With the late runs (``scripts/run_tests.sh --one <build> <test> 1 +BUDGET``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst after a corner, before
+     - Worst after a corner, late runs
+     - Offset error after corner 0
+   * - small ``cal_corners_dual``
+     - -69.49 dBc (corner 3)
+     - -70.35 dBc (corner 5)
+     - 0.02 LSB RMS
+   * - large ``cal_corners_single``
+     - -69.35 dBc (corner 0)
+     - -76.91 dBc (corner 1)
+     - 0.020 LSB RMS (0.40 before)
+   * - large ``cal_corners_dual``
+     - -69.32 dBc (corner 2)
+     - -73.04 dBc (corner 2)
+     - 0.024 and 0.021 LSB RMS (0.41 and 0.40 before)
+
+What is left after the corners is sampling error. The skew tracker also runs on the window that holds
+the start of a corner, and in large single seed 1 it leaves 0.0014 Ts RMS after corner 0 against
+0.00005 Ts at the baseline, which alone predicts -78 dBc. The worst small figure is the clipping
+corner, whose windows pass by design, and it is the same as before the change.

@@ -770,6 +770,15 @@ the starting error more slowly than 1/n. At the end of the ramp the loops still 
 channel keeps 16 fraction bits of
 its offset and of its gain in each mode's context, because the late steps are far below one LSB.
 
+Once so and gs of a group are both at least 4, the loops of the group run one window late. At the
+read point of a window they take the sums of the window decided before it, and only if the loops of
+the group also ran on that window and no restart came between the two. Otherwise the group's working
+set and fractions are left as they are, and no write-back is made for it. n counts every run of
+the loops, whether it takes a window or not, and the run uses n and the loop shifts as they stand at
+its own read point. A window that is followed by a failing window of its group is therefore never
+taken. Where the input changes inside a window, that window can pass qualification while the next
+one fails, and at the late loop gains it would stay in the coefficients for hundreds of windows.
+
 .. code-block:: text
 
    e(c)   = M1(c) - ((sum_c M1(c)) >>> kappa)
@@ -804,7 +813,8 @@ An update reaches the output about 3M + 170 slots after the end of its window, s
 with W = 256 the next window is measured entirely with the old values and the loop sees one window of
 delay. The offset loop gain is at most 2^-OFFSET_SHIFT and the power loop gain below
 2^(1 - GAIN_SHIFT), so both stay below one at every allowed setting (OFFSET_SHIFT and GAIN_SHIFT of at least 1), which keeps a loop
-with one window of delay stable.
+with one window of delay stable. A late loop sees two windows of delay, and its gain of at most
+2^-4 (offset) or below 2^-3 (power) keeps it stable as well.
 
 Calibration sequence
 --------------------

@@ -159,22 +159,38 @@ module tic_offgain
       .snapshot_o(snapshot_o)
   );
 
+  og_win_t held_sums;
+  og_win_t prev_sums;
   og_win_t sums;
+  og_run_t loop_run;
 
   tic_og_win u_win (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .terms_i   (terms_i),
       .decision_i(decision_i),
-      .held_o    (sums),
+      .held_o    (held_sums),
+      .prev_o    (prev_sums),
       .taken_o   (taken_o),
       .power_o   (window_power_o)
+  );
+
+  tic_og_defer u_defer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .decide_i (decision_i.decide),
+      .restart_i(terms_i.update && terms_i.restart),
+      .run_i    (run_i),
+      .held_i   (held_sums),
+      .prev_i   (prev_sums),
+      .run_o    (loop_run),
+      .sums_o   (sums)
   );
 
   tic_og_loop u_loop (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .run_i   (run_i),
+      .run_i   (loop_run),
       .work_i  (work_i),
       .sums_i  (sums),
       .result_o(result_o)

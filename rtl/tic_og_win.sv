@@ -7,6 +7,7 @@ module tic_og_win
     input  tap_terms_t                  terms_i,     // slot n in the cycle before edge n + 47
     input  qual_decision_t              decision_i,  // window ending on slot E, before edge E + 48
     output og_win_t                     held_o,      // slots S to E, from edge E + 48 on
+    output og_win_t                     prev_o,      // the window decided before
     output logic           [GROUPS-1:0] taken_o,     // the held window had an eligible slot
     output acc_t           [ LANES-1:0] power_o      // W2 of the held window, resolved
 );
@@ -46,12 +47,14 @@ module tic_og_win
   // ELIGIBLE SLOTS
   win_count_t [GROUPS-1:0] count_q;
   win_count_t [GROUPS-1:0] held_count_q;
+  win_count_t [GROUPS-1:0] prev_count_q;
   logic       [GROUPS-1:0] taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '0;
       held_count_q <= '0;
+      prev_count_q <= '0;
       taken_q      <= '0;
     end else begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -63,6 +66,7 @@ module tic_og_win
       end
       if (decision_i.decide) begin
         held_count_q <= count_q;
+        prev_count_q <= held_count_q;
         for (int unsigned group = 0; group < GROUPS; group++) begin
           taken_q[group] <= count_q[group] != '0;
         end
@@ -71,6 +75,7 @@ module tic_og_win
   end
 
   assign held_o.count = held_count_q;
+  assign prev_o.count = prev_count_q;
   assign taken_o = taken_q;
 
   // The restart flag and BETA_K serve the recursive estimators, and the sums are copied at every
@@ -87,6 +92,8 @@ module tic_og_win
     win_power_t                        power_q;
     win_mean_t                         mean_held_q;
     win_power_t                        power_held_q;
+    win_mean_t                         mean_prev_q;
+    win_power_t                        power_prev_q;
     logic        [   WIN_MEAN_LOW_W:0] mean_low;
     logic signed [    MEAN_HIGH_W-1:0] mean_high;
     logic        [  WIN_POWER_LOW_W:0] power_low;
@@ -130,6 +137,8 @@ module tic_og_win
       end
       // The tracker reads W2 whole, so the pending carry is resolved into the held copy.
       if (decision_i.decide) begin
+        mean_prev_q <= mean_held_q;
+        power_prev_q <= power_held_q;
         mean_held_q <= mean_q;
         power_held_q <= '{
             high: power_q.high + POWER_HIGH_W'(power_q.carry),
@@ -141,6 +150,8 @@ module tic_og_win
 
     assign held_o.mean[lane]  = mean_held_q;
     assign held_o.power[lane] = power_held_q;
+    assign prev_o.mean[lane]  = mean_prev_q;
+    assign prev_o.power[lane] = power_prev_q;
     assign power_o[lane]      = acc_t'({power_held_q.high, power_held_q.low});
   end
 

@@ -16,6 +16,7 @@ rtl/tic_msd_pairs.sv
 rtl/tic_offgain_lane.sv
 rtl/tic_og_est.sv
 rtl/tic_og_win.sv
+rtl/tic_og_defer.sv
 rtl/tic_og_loop.sv
 rtl/tic_offgain.sv
 rtl/tic_fd_fir.sv

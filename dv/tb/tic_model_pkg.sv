@@ -377,6 +377,12 @@ package tic_model_pkg;
     learner_t learner[2][M];
     int frac[2][M];
     int loop_count[2][2];  // offset and gain loop runs per mode and group
+    // Late loop runs: the window before the last decided one, and which windows wait
+    tic_window og_held_window;
+    tic_window og_prev_window;
+    bit og_held_waits[2];
+    bit og_prev_waits[2];
+    bit og_restart_seen;
     int offset_frac[2][M];
     int gain_frac[2][M];
     longint acq_estimate[M];
@@ -1249,6 +1255,11 @@ package tic_model_pkg;
       event_passes = 0;
       event_ref = 0;
       restart_clear();
+      og_held_window = null;
+      og_prev_window = null;
+      og_held_waits = '{0, 0};
+      og_prev_waits = '{0, 0};
+      og_restart_seen = 0;
       for (int l = 0; l < M; l++) begin
         for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = 0;
         snap_p[l] = 0;
@@ -1539,7 +1550,10 @@ package tic_model_pkg;
     function void estimator_take(tic_est_slot e);
       int k_size = k_of(e.mode);
       int k = e.beta_k;
-      if (e.restart) restart_clear();
+      if (e.restart) begin
+        restart_clear();
+        og_restart_seen = 1;
+      end
       for (int g = 0; g < groups_of(e.mode); g++) begin
         if (e.clear[g]) sequencer_clear(e, g);
         else if (e.window_start && e.bank[g] == BANK_WINDOW) bank_clear(e.mode, g);
@@ -1616,11 +1630,20 @@ package tic_model_pkg;
       end
 
       w.read_epoch = epoch;
+      for (int g = 0; g < 2; g++) begin
+        og_prev_waits[g] = og_held_waits[g] && !og_restart_seen;
+        og_held_waits[g] = 0;
+      end
+      og_restart_seen = 0;
+      og_prev_window = og_held_window;
+      og_held_window = w;
       for (int g = 0; g < groups_of(w.mode); g++) begin
         w.loops_ran[g] = w.passed[g] && run && w.eligible[g] > 0;
         if (w.loops_ran[g]) begin
           loop_runs++;
-          offset_gain_loops(w, g);
+          if (!og_late(w, g)) offset_gain_loops(w, w, g);
+          else if (og_prev_waits[g]) offset_gain_loops(w, og_prev_window, g);
+          og_held_waits[g] = og_late(w, g);
           if (loop_count[w.mode][g] < LOOP_COUNT_MAX) loop_count[w.mode][g]++;
         end
       end
@@ -1658,11 +1681,26 @@ package tic_model_pkg;
       end
     endfunction
 
-    // Offset and gain loops of one group on its window sums, written back from E + 160
-    function void offset_gain_loops(tic_window w, int g);
+    // Loop shift max(S, min(l, OG_RAMP)) of a loop with shift S at this window's loop count
+    function int og_loop_shift(tic_window w, int g, int loop_shift);
+      longint count = longint'(loop_count[w.mode][g]) + 1;
+      int level = bitlen(count) - 1;
+      int ramp = (level < w.cfg.og_ramp) ? level : w.cfg.og_ramp;
+      return (loop_shift > ramp) ? loop_shift : ramp;
+    endfunction
+
+    // From loop gains of 2^-4 on, the loops of a group take the window decided before this one,
+    // and only when that window ran too, so a window followed by one that fails is never taken.
+    function bit og_late(tic_window w, int g);
+      return og_loop_shift(w, g, w.cfg.offset_shift) >= 4 && og_loop_shift(w, g, w.cfg.gain_shift) >= 4;
+    endfunction
+
+    // Offset and gain loops of one group on the window sums of taken, written back from E + 160 of
+    // the decided window w
+    function void offset_gain_loops(tic_window w, tic_window taken, int g);
       int k_size = k_of(w.mode);
       int kappa = $clog2(k_size);
-      int scale = 16 - bitlen(w.eligible[g] - 1);
+      int scale = 16 - bitlen(taken.eligible[g] - 1);
       longint count = longint'(loop_count[w.mode][g]) + 1;
       int level = bitlen(count) - 1;
       int ramp = (level < w.cfg.og_ramp) ? level : w.cfg.og_ramp;
@@ -1683,8 +1721,8 @@ package tic_model_pkg;
       int h;
       for (int c = 0; c < k_size; c++) begin
         int l = g * k_size + c;
-        mean[l]  = w.gated_z[l] <<< scale;
-        power[l] = w.gated_zz[l] <<< scale;
+        mean[l]  = taken.gated_z[l] <<< scale;
+        power[l] = taken.gated_zz[l] <<< scale;
         sum_mean += mean[l];
         sum_power += power[l];
         sum_o += longint'(work[mode].offset[l]);

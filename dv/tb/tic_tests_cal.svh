@@ -617,6 +617,7 @@ class tic_target_test extends tic_test;
 
   // Error budget printout and substitution of one family from the front end's truth
   bit budget;
+  bit budget_from_model;  // budget lines take no simulated time
   bit truth_og;
   bit truth_skew;
   bit truth_skew_loaded;
@@ -1078,8 +1079,11 @@ class tic_target_test extends tic_test;
   // One line per channel with the front end's truth beside what the block applies: offset
   // (output LSB), gain (2^-18), d (2^-20 Ts) and code from the registers, and the true offset
   // (LSB), gain, skew and step (Ts). tic_budget.py turns them into the error budget.
+  // With budget_from_model the values are taken from the model, which the scoreboard holds to
+  // every register read, so that the lines leave the timing of the run as it is without them.
   task budget_lines(longint mark);
     bit [31:0] data;
+    if (budget_from_model) model_sync();
     for (int g = 0; g < groups; g++) begin
       real freq = 0.0;
       real amplitude = env.fe.gauss_rms[g];
@@ -1097,14 +1101,21 @@ class tic_target_test extends tic_test;
         int gain;
         int skew;
         int code;
-        rd(BASE_OFFSET + 4 * l, data);
-        offset = int'($signed(data));
-        rd(BASE_GAIN + 4 * l, data);
-        gain = int'($signed(data));
-        rd(BASE_SKEW + 4 * l, data);
-        skew = int'($signed(data));
-        rd(BASE_TRIM_CODE + 4 * l, data);
-        code = int'(data);
+        if (budget_from_model) begin
+          offset = sb.model.work[sb.model.mode].offset[l];
+          gain = sb.model.work[sb.model.mode].gain[l];
+          skew = sb.model.work[sb.model.mode].skew[l];
+          code = sb.model.code[sb.model.mode][l];
+        end else begin
+          rd(BASE_OFFSET + 4 * l, data);
+          offset = int'($signed(data));
+          rd(BASE_GAIN + 4 * l, data);
+          gain = int'($signed(data));
+          rd(BASE_SKEW + 4 * l, data);
+          skew = int'($signed(data));
+          rd(BASE_TRIM_CODE + 4 * l, data);
+          code = int'(data);
+        end
         note($sformatf(
              "BUDGET %0d g %0d c %0d lane %0d offset %0d gain %0d d %0d code %0d landed %0d true_offset %0.6f true_gain %0.9f true_skew %0.9f true_step %0.9f",
              mark,
@@ -1413,9 +1424,10 @@ class tic_test_cal_experiment1 extends tic_target_test;
 
   // Offset and gain loops of the specification on the window sums of a window. The fractions of
   // the channels carry over from one window's update to the next.
-  function void loop_update(tic_window_record record, int g, int offset[$], int gain[$],
-                            output int offset_next[$], output int gain_next[$]);
-    int scale = 16 - bit_length(record.eligible[g] - 1);
+  function void loop_update(tic_window_record record, tic_window_record taken, int g,
+                            int offset[$], int gain[$], output int offset_next[$],
+                            output int gain_next[$]);
+    int scale = 16 - bit_length(taken.eligible[g] - 1);
     int so, ro, gs, rg;
     longint mean[$];
     longint power[$];
@@ -1432,8 +1444,8 @@ class tic_test_cal_experiment1 extends tic_target_test;
     loop_gain(record.loop_count[g], offset_shift, so, ro);
     loop_gain(record.loop_count[g], gain_shift, gs, rg);
     for (int c = 0; c < channels; c++) begin
-      mean.push_back(record.gated_z[g*channels+c] <<< scale);
-      power.push_back(record.gated_zz[g*channels+c] <<< scale);
+      mean.push_back(taken.gated_z[g*channels+c] <<< scale);
+      power.push_back(taken.gated_zz[g*channels+c] <<< scale);
       mean_sum += mean[c];
       power_sum += power[c];
       offset_sum += longint'(offset[c]);
@@ -1514,15 +1526,28 @@ class tic_test_cal_experiment1 extends tic_target_test;
     read_step.push_back(step);
   endtask
 
+  // From loop gains of 2^-4 on, the loops take the window before the decided one, and only when
+  // that window ran too
+  function bit loop_late(int count);
+    int so, ro, gs, rg;
+    loop_gain(count, offset_shift, so, ro);
+    loop_gain(count, gain_shift, gs, rg);
+    return so >= 4 && gs >= 4;
+  endfunction
+
   // Compare the plane with the tap model after the decision of window j
-  task poll_window(int j, tic_window_record record, tic_window_record previous);
+  task poll_window(int j, tic_window_record record, tic_window_record previous,
+                   tic_window_record earlier);
     bit [31:0] data;
     int mismatches = 0;
+    bit late = previous != null && loop_late(previous.loop_count[0]);
+    bit waiting = earlier != null && earlier.loops_ran[0] && loop_late(earlier.loop_count[0]);
     read_coefficients();
-    if (previous != null && previous.loops_ran[0]) begin
+    if (previous != null && previous.loops_ran[0] && (!late || waiting)) begin
       int offset_next[$];
       int gain_next  [$];
-      loop_update(previous, 0, read_offset[j-1], read_gain[j-1], offset_next, gain_next);
+      loop_update(previous, late ? earlier : previous, 0, read_offset[j-1], read_gain[j-1],
+                  offset_next, gain_next);
       for (int c = 0; c < channels; c++) begin
         check(read_offset[j][c] == offset_next[c] && read_gain[j][c] == gain_next[c], $sformatf(
               "window %0d channel %0d: offset %0d gain %0d, loops give %0d and %0d",
@@ -1692,7 +1717,7 @@ class tic_test_cal_experiment1 extends tic_target_test;
       record = tap.record_of(j);
       check(record != null, $sformatf("tap model decided window %0d", j));
       if (record == null) break;
-      poll_window(j, record, j > 0 ? tap.record_of(j - 1) : null);
+      poll_window(j, record, j > 0 ? tap.record_of(j - 1) : null, j > 1 ? tap.record_of(j - 2) : null);
       if (complete >= 0) after++;
       if (record.pass_complete[0]) complete = j;
     end
@@ -2086,6 +2111,7 @@ class tic_test_cal_corners extends tic_target_test;
     super.new(test_name, vif, seed);
     dual = dual_mode;
     read_overrides();
+    budget_from_model = 1;
     watchdog_cycles = longint'(frames) + 8 * longint'(CornerFrames) + 400000;
   endfunction
 
@@ -2220,11 +2246,14 @@ class tic_test_cal_corners extends tic_target_test;
     // The first window with only corner input starts a margin after the switch, because the
     // front end has already generated a few frames
     model_sync();
+    runs = sb.model.loop_runs;
     size = 1 << sb.model.window.cfg.window_log2;
     clean = sb.model.window.last + 1;
     while (clean < first + 64) clean += longint'(size);
     schedule_done(clean - 1);
     model_sync();
+    note($sformatf("corner %0d: %0d loop runs from slot %0d to the first window with only corner input",
+                   corner, sb.model.loop_runs - runs, first));
     runs = sb.model.loop_runs;
     accepted = sb.model.auto_accepted;
     read_state(earlier);
@@ -2311,14 +2340,18 @@ class tic_test_cal_corners extends tic_target_test;
     bit ok;
     real baseline[GROUPS][$];
     bit [31:0] data;
+    longint start;
     impairments(tic_frontend::noise_for_snr(ToneAmplitude, 60.0));
     spur_tones(freq);
     for (int g = 0; g < GROUPS; g++) phase[g] = env.fe.tones[g][0].phase;
     print_mismatch();
     hw_reset();
     enter_mode(dual);
+    if (truth_og) load_truth_og();
     configure_cal(1);
-    run_frames(slot_now(), frames, "converging");
+    start = slot_now();
+    run_frames(start, frames, "converging");
+    check_truth_loaded();
     freeze_wait(1);
     for (int g = 0; g < groups; g++) begin
       int code[$];
@@ -2364,6 +2397,7 @@ class tic_test_cal_corners extends tic_target_test;
         baseline[g] = total;
       end
       measurement_tones();
+      if (budget) budget_lines(slot_now() - start);
       measure_spurs($sformatf("corner%0d", corner), 8192, worst, ok);
       check(ok && worst <= SpurLimit, $sformatf(
             "corner %0d (%s): spurs at or below %0.0f dBc afterwards (worst %0.2f dBc)",

@@ -176,32 +176,53 @@ module tic_offgain_tb;
   // WINDOW SUM MODEL
   // The sums restart on the first slot of every window and take the eligible slots of their group.
   // A decision copies them before the slot shown with it is taken.
-  wide_t count_live[GROUPS], count_held[GROUPS];
-  wide_t sum_z_live[LANES], sum_z_held[LANES];
-  wide_t sum_q_live[LANES], sum_q_held[LANES];
+  wide_t count_live[GROUPS], count_held[GROUPS], count_prev[GROUPS];
+  wide_t sum_z_live[LANES], sum_z_held[LANES], sum_z_prev[LANES];
+  wide_t sum_q_live[LANES], sum_q_held[LANES], sum_q_prev[LANES];
   bit held_valid;  // a decision since the last reset, so the held sums are defined
 
+  // Late runs: the held window ran late, the previous window waits for this decision's run
+  bit held_waits[GROUPS], prev_waits[GROUPS];
+  bit restart_seen;
+  int late_runs = 0, late_taken = 0, late_dropped = 0;
+  bit late_phase;  // the runs of a stretch of windows all have loop shifts of 4 or more
+
   task automatic sums_reset();
-    held_valid = 1'b0;
+    held_valid   = 1'b0;
+    restart_seen = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       count_live[g] = 0;
       count_held[g] = 0;
+      count_prev[g] = 0;
+      held_waits[g] = 1'b0;
+      prev_waits[g] = 1'b0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       sum_z_live[lane] = 0;
       sum_z_held[lane] = 0;
+      sum_z_prev[lane] = 0;
       sum_q_live[lane] = 0;
       sum_q_held[lane] = 0;
+      sum_q_prev[lane] = 0;
     end
   endtask
 
   task automatic sums_cycle(input tap_terms_t t, input qual_decision_t d);
     if (d.decide) begin
       held_valid = 1'b1;
+      count_prev = count_held;
+      sum_z_prev = sum_z_held;
+      sum_q_prev = sum_q_held;
       count_held = count_live;
       sum_z_held = sum_z_live;
       sum_q_held = sum_q_live;
+      for (int g = 0; g < GROUPS; g++) begin
+        prev_waits[g] = held_waits[g] && !restart_seen;
+        held_waits[g] = 1'b0;
+      end
+      restart_seen = 1'b0;
     end
+    if (t.update && t.restart) restart_seen = 1'b1;
     if (t.update && t.first) begin
       for (int g = 0; g < GROUPS; g++) count_live[g] = 0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -486,6 +507,10 @@ module tic_offgain_tb;
     if (do_run) begin
       run = random_run(decision_mode, held_taken());
       run.run = 1'b1;
+      for (int g = 0; g < GROUPS && late_phase; g++) begin
+        run.offset_shift[g] = og_shift_t'(4 + $urandom % 12);
+        run.gain_shift[g]   = og_shift_t'(4 + $urandom % 12);
+      end
       work = random_work($urandom % 3);
     end
     #0.1;
@@ -502,8 +527,8 @@ module tic_offgain_tb;
             "loop result %0d cycles after the run", cycle_count - run_cycle));
     end
     if (do_run) begin
-      run_expected = model_og_loop(run, work, count_held, sum_z_held, sum_q_held);
-      run_cycle    = cycle_count;
+      late_run(run, work);
+      run_cycle = cycle_count;
       runs_checked++;
     end
     model_cycle(taken, d);
@@ -515,6 +540,34 @@ module tic_offgain_tb;
     work = random_work(0);
   endtask
 
+  // From shifts of 4 on, a group takes the window before the held one, and only when that window
+  // ran too. Without a waiting window its working set is left as it is.
+  task automatic late_run(input og_run_t r, input coef_set_t w);
+    og_run_t taken_run = r;
+    wide_t count[GROUPS];
+    wide_t sum_z[LANES];
+    wide_t sum_q[LANES];
+    bit take[GROUPS];
+    for (int g = 0; g < GROUPS; g++) begin
+      bit late = r.offset_shift[g] >= 4 && r.gain_shift[g] >= 4;
+      take[g]  = late && prev_waits[g];
+      count[g] = take[g] ? count_prev[g] : count_held[g];
+      if (late && !prev_waits[g]) taken_run.groups[g] = 1'b0;
+      if (r.groups[g] && late) begin
+        late_runs++;
+        if (take[g]) late_taken++;
+        else late_dropped++;
+      end
+      held_waits[g] = r.groups[g] && late;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      bit from_prev = take[lane_group(lane, r.mode)];
+      sum_z[lane] = from_prev ? sum_z_prev[lane] : sum_z_held[lane];
+      sum_q[lane] = from_prev ? sum_q_prev[lane] : sum_q_held[lane];
+    end
+    run_expected = model_og_loop(taken_run, w, count, sum_z, sum_q);
+  endtask
+
   task automatic window_tests(input int windows);
     logic        pending;
     logic        restart;
@@ -524,6 +577,7 @@ module tic_offgain_tb;
     int runs_before = runs_checked;
     pending = 1'b0;
     restart = 1'b1;
+    late_phase = 1'b0;
     for (int index = 0; index < windows; index++) begin
       int                length = 120 + $urandom % 80;
       logic              cut = $urandom % 8 == 0;
@@ -535,6 +589,7 @@ module tic_offgain_tb;
       beta_k = k_pick == 0 ? 16 : k_pick == 1 ? 17 : k_pick == 2 ? 20 : k_pick == 3 ? 4 :
           4 + $urandom % 17;
       allowed = elig_style == 1 ? 2'b10 : elig_style == 2 ? 2'b01 : elig_style == 3 ? 2'b00 : 2'b11;
+      if ($urandom % 8 == 0) late_phase = !late_phase;
       if (restart) begin
         restarts++;
         if ($urandom % 2 == 1) mode = mode_e'(~mode);
@@ -571,7 +626,10 @@ module tic_offgain_tb;
     $display("estimator windows: %0d, restarts %0d, decisions %0d with a pass %0d, loop runs %0d",
              windows, restarts, decisions, passes, runs_checked - runs_before);
     $display("runs after a window with a group that took no slot: %0d", empty_groups);
+    $display("late group runs: %0d, on the previous window %0d, without a waiting window %0d",
+             late_runs, late_taken, late_dropped);
     check(empty_groups > 0, "windows must reach a group without eligible slots");
+    check(late_taken > 0 && late_dropped > 0, "late runs must both take and drop a window");
   endtask
 
   // RESET IN FLIGHT
