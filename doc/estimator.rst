@@ -1434,9 +1434,11 @@ the corners. The residuals point at one window in every case:
   corner 4, so the misses after corners 1 and 2 are the same window.
 - Large dual seed 1 shows the same 0.40 LSB in both groups after corner 0 (-69.7 dBc measured,
   -70.0 dBc predicted by the offsets alone).
-- In small dual seed 1 the window before the silence corner moved the offsets and gains, and the run
-  missed with -69.49 dBc. With ``+TRUTH_OG`` (offsets and gains loaded, loops at 2^-15) every corner
-  passed at this timing (worst -74.9 dBc), and with ``+TRUTH_SKEW`` the misses stayed.
+- Small dual seed 1 missed with -69.49 dBc after the silence corner, where the loops of both groups
+  ran on two windows between the corner's start and its first window of silence alone. In runs whose
+  budget reads shifted the corners by a few hundred slots, the corner-0 window left 1.08 LSB RMS of
+  offset error (-61.4 dBc). With ``+TRUTH_OG`` (offsets and gains loaded, loops at 2^-15) every corner
+  passed (worst -74.9 dBc), and with ``+TRUTH_SKEW`` the miss stayed (-61.6 dBc).
 
 The loop count holds while a corner fails (OG_COUNT is unchanged across every corner), so the count
 does not restart and is not the cause. The gain floor matters only through the weight of the one

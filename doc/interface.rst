@@ -772,7 +772,8 @@ its offset and of its gain in each mode's context, because the late steps are fa
 
 Once so and gs of a group are both at least 4, the loops of the group run one window late. At the
 read point of a window they take the sums of the window decided before it, and only if the loops of
-the group also ran on that window and no restart came between the two. Otherwise the group's working
+the group also ran late on that window (so they did not take it then) and no restart came between the
+two. Otherwise the group's working
 set and fractions are left as they are, and no write-back is made for it. n counts every run of
 the loops, whether it takes a window or not, and the run uses n and the loop shifts as they stand at
 its own read point. A window that is followed by a failing window of its group is therefore never
