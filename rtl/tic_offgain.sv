@@ -11,7 +11,6 @@ module tic_offgain
     input  qual_decision_t              decision_i,
     input  og_run_t                     run_i,
     input  coef_set_t                   work_i,
-    output og_state_t                   state_o,         // as the last decision left it
     output og_state_t                   snapshot_o,      // zero after a restart
     output logic           [GROUPS-1:0] taken_o,         // eligible slots in the decided window
     output acc_t           [ LANES-1:0] window_power_o,  // W2 of the decided window
@@ -155,7 +154,6 @@ module tic_offgain
       .rst_ni    (rst_ni),
       .terms_i   (terms_i),
       .decision_i(decision_i),
-      .state_o   (state_o),
       .snapshot_o(snapshot_o)
   );
 

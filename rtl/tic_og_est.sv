@@ -6,7 +6,6 @@ module tic_og_est
     input  logic           rst_ni,
     input  tap_terms_t     terms_i,     // slot n in the cycle before edge n + 47
     input  qual_decision_t decision_i,  // window ending on slot E, in the cycle before edge E + 48
-    output og_state_t      state_o,     // as the last decision left it, for the schedule
     output og_state_t      snapshot_o   // zero after a restart
 );
 
@@ -161,11 +160,13 @@ module tic_og_est
         .committed_o(mean_committed[lane])
     );
 
-    assign state_o.power[lane]    = power_held[lane];
-    assign state_o.mean[lane]     = acc_signed_t'(mean_held[lane]);
     assign snapshot_o.power[lane] = power_committed[lane];
     assign snapshot_o.mean[lane]  = acc_signed_t'(mean_committed[lane]);
   end
+
+  // Nothing reads the state as the last decision left it, so synthesis drops its multiplexers.
+  logic unused_held;
+  assign unused_held = ^{power_held, mean_held};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

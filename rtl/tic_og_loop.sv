@@ -19,34 +19,31 @@ module tic_og_loop
   // Count 0 is the cycle after the run. The first pass over the lanes sums each group, the group
   // scalars follow in four cycles, and the second pass takes every lane through the stages below,
   // stage k of a lane issued on count c being registered at the end of count c + k.
-  //   0 pick, 1 W1 and W2 resolved, 2 M1 and M2, 3 e and the low half of f, 4 e ro and f,
-  //   5 do and f rg, 6 q and the low half of X, 7 q saturated and X, 8 low half of -dg, 9 -dg,
-  //   10 -dg clamped, 11 low half of Y, 12 Y.
-  // Offsets are written from stage 7 and gains from stage 12, each in the next cycle.
-  localparam int unsigned TOTAL_COUNT = LANES + 2;
-  localparam int unsigned SCALE_COUNT = LANES + 3;
-  localparam int unsigned MEAN_COUNT = LANES + 4;
-  localparam int unsigned NORM_COUNT = LANES + 5;
-  localparam int unsigned LIMIT_COUNT = LANES + 6;
+  //   0 pick, 1 M1 and M2, 2 e and the low half of f, 3 e ro and f, 4 do and f rg,
+  //   5 q and the low half of X, 6 q saturated and X, 7 low half of -dg, 8 -dg, 9 -dg clamped,
+  //   10 low half of Y, 11 Y.
+  // Offsets are written from stage 6 and gains from stage 11, each in the next cycle.
+  localparam int unsigned TOTAL_COUNT = LANES + 1;
+  localparam int unsigned SCALE_COUNT = LANES + 2;
+  localparam int unsigned MEAN_COUNT = LANES + 3;
+  localparam int unsigned NORM_COUNT = LANES + 4;
+  localparam int unsigned LIMIT_COUNT = LANES + 5;
   localparam int unsigned LANE_COUNT = LANES + 2;
-  localparam int unsigned LANE_STAGES = 13;
+  localparam int unsigned LANE_STAGES = 12;
   localparam int unsigned LAST_COUNT = LANE_COUNT + LANES + LANE_STAGES - 1;
   localparam int unsigned PHASE_W = $clog2(LAST_COUNT + 1);
 
   localparam int unsigned ST_PICK = 0;
-  localparam int unsigned ST_RESOLVE = 1;
-  localparam int unsigned ST_SCALE = 2;
-  localparam int unsigned ST_DEV = 3;
-  localparam int unsigned ST_SCALE_OFFSET = 4;
-  localparam int unsigned ST_LOOP_GAIN = 5;
-  localparam int unsigned ST_SAT = 7;
-  localparam int unsigned ST_LEAK = 9;
-  localparam int unsigned ST_CLAMP = 10;
-  localparam int unsigned ST_GAIN_SUM = 12;
+  localparam int unsigned ST_SCALE = 1;
+  localparam int unsigned ST_DEV = 2;
+  localparam int unsigned ST_SCALE_OFFSET = 3;
+  localparam int unsigned ST_LOOP_GAIN = 4;
+  localparam int unsigned ST_SAT = 6;
+  localparam int unsigned ST_LEAK = 8;
+  localparam int unsigned ST_CLAMP = 9;
+  localparam int unsigned ST_GAIN_SUM = 11;
 
   // FORMATS
-  localparam int unsigned MEAN_HIGH_W = WIN_MEAN_W - WIN_MEAN_LOW_W;
-  localparam int unsigned POWER_HIGH_W = WIN_POWER_W - WIN_POWER_LOW_W;
   localparam int unsigned UP_W = 5;  // 16 - nu
   localparam int unsigned SCALE_MAX = ACC_FRAC;
   localparam int unsigned M1_W = SAMPLE_W + ACC_FRAC;  // M1(c) and its group mean
@@ -204,9 +201,11 @@ module tic_og_loop
   end
 
   // LANE SELECT
-  // Both passes read the held sums and the sampled values through one multiplexer.
-  win_mean_t                                  pick_mean_q;
-  win_power_t                                 pick_power_q;
+  // Both passes read the held sums and the sampled values through one multiplexer. The held sums
+  // come with their carries resolved.
+  logic signed  [ WIN_MEAN_W-1:0]             pick_mean_q;  // W1(c)
+  logic         [WIN_POWER_W-1:0]             pick_power_q;  // W2(c)
+  logic         [      LANES-1:0]             unused_carry;
   base_offset_t                               pick_base_offset_q;
   base_gain_t                                 pick_base_gain_q;
   logic                                       pick_sum_q;
@@ -227,9 +226,13 @@ module tic_og_loop
     end
   end
 
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_carry
+    assign unused_carry[lane] = sums_i.mean[lane].carry ^ sums_i.power[lane].carry;
+  end
+
   always_ff @(posedge clk_i) begin
-    pick_mean_q <= sums_i.mean[lane_index];
-    pick_power_q <= sums_i.power[lane_index];
+    pick_mean_q <= {sums_i.mean[lane_index].high, sums_i.mean[lane_index].low};
+    pick_power_q <= {sums_i.power[lane_index].high, sums_i.power[lane_index].low};
     stage_group_q <= {stage_group_q[LANE_STAGES-2:0], issue_group};
     stage_index_q <= {stage_index_q[LANE_STAGES-2:0], lane_index};
 
@@ -244,24 +247,6 @@ module tic_og_loop
       ~gain_frac_q[lane_index][OG_FRAC_W-1],
       gain_frac_q[lane_index][OG_FRAC_W-2:0]
     };
-  end
-
-  // RESOLVE
-  logic signed [ WIN_MEAN_W-1:0] resolved_mean_q;  // W1(c)
-  logic        [WIN_POWER_W-1:0] resolved_power_q;  // W2(c)
-  logic                          resolved_sum_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resolved_sum_q <= 1'b0;
-    end else begin
-      resolved_sum_q <= pick_sum_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    resolved_mean_q  <= {pick_mean_q.high + MEAN_HIGH_W'(pick_mean_q.carry), pick_mean_q.low};
-    resolved_power_q <= {pick_power_q.high + POWER_HIGH_W'(pick_power_q.carry), pick_power_q.low};
   end
 
   // GROUP SUMS
@@ -279,10 +264,10 @@ module tic_og_loop
   logic        [SUM1_LOW_W:0]                        mean_low_next;
   logic        [SUM2_LOW_W:0]                        power_low_next;
 
-  assign mean_low_next = {1'b0, sum_mean_low_q[stage_group_q[ST_RESOLVE]]} +
-      {1'b0, resolved_mean_q[SUM1_LOW_W-1:0]};
-  assign power_low_next = {1'b0, sum_power_low_q[stage_group_q[ST_RESOLVE]]} +
-      {1'b0, resolved_power_q[SUM2_LOW_W-1:0]};
+  assign mean_low_next = {1'b0, sum_mean_low_q[stage_group_q[ST_PICK]]} +
+      {1'b0, pick_mean_q[SUM1_LOW_W-1:0]};
+  assign power_low_next = {1'b0, sum_power_low_q[stage_group_q[ST_PICK]]} +
+      {1'b0, pick_power_q[SUM2_LOW_W-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (run_i.run) begin
@@ -296,24 +281,24 @@ module tic_og_loop
       sum_gain_q        <= '0;
       power_max_q       <= '0;
       power_min_q       <= '1;
-    end else if (resolved_sum_q) begin
-      if (resolved_power_q > power_max_q[stage_group_q[ST_RESOLVE]]) begin
-        power_max_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+    end else if (pick_sum_q) begin
+      if (pick_power_q > power_max_q[stage_group_q[ST_PICK]]) begin
+        power_max_q[stage_group_q[ST_PICK]] <= pick_power_q;
       end
-      if (resolved_power_q < power_min_q[stage_group_q[ST_RESOLVE]]) begin
-        power_min_q[stage_group_q[ST_RESOLVE]] <= resolved_power_q;
+      if (pick_power_q < power_min_q[stage_group_q[ST_PICK]]) begin
+        power_min_q[stage_group_q[ST_PICK]] <= pick_power_q;
       end
-      sum_mean_low_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W-1:0];
-      sum_mean_carry_q[stage_group_q[ST_RESOLVE]] <= mean_low_next[SUM1_LOW_W];
-      sum_mean_high_q[stage_group_q[ST_RESOLVE]] <= sum_mean_high_q[stage_group_q[ST_RESOLVE]] +
+      sum_mean_low_q[stage_group_q[ST_PICK]] <= mean_low_next[SUM1_LOW_W-1:0];
+      sum_mean_carry_q[stage_group_q[ST_PICK]] <= mean_low_next[SUM1_LOW_W];
+      sum_mean_high_q[stage_group_q[ST_PICK]] <= sum_mean_high_q[stage_group_q[ST_PICK]] +
           (SUM1_W - SUM1_LOW_W)'($signed(
-          resolved_mean_q[WIN_MEAN_W-1:SUM1_LOW_W]
-      )) + (SUM1_W - SUM1_LOW_W)'(sum_mean_carry_q[stage_group_q[ST_RESOLVE]]);
-      sum_power_low_q[stage_group_q[ST_RESOLVE]] <= power_low_next[SUM2_LOW_W-1:0];
-      sum_power_carry_q[stage_group_q[ST_RESOLVE]] <= power_low_next[SUM2_LOW_W];
-      sum_power_high_q[stage_group_q[ST_RESOLVE]] <= sum_power_high_q[stage_group_q[ST_RESOLVE]] +
-          (SUM2_W - SUM2_LOW_W)'(resolved_power_q[WIN_POWER_W-1:SUM2_LOW_W]) +
-          (SUM2_W - SUM2_LOW_W)'(sum_power_carry_q[stage_group_q[ST_RESOLVE]]);
+          pick_mean_q[WIN_MEAN_W-1:SUM1_LOW_W]
+      )) + (SUM1_W - SUM1_LOW_W)'(sum_mean_carry_q[stage_group_q[ST_PICK]]);
+      sum_power_low_q[stage_group_q[ST_PICK]] <= power_low_next[SUM2_LOW_W-1:0];
+      sum_power_carry_q[stage_group_q[ST_PICK]] <= power_low_next[SUM2_LOW_W];
+      sum_power_high_q[stage_group_q[ST_PICK]] <= sum_power_high_q[stage_group_q[ST_PICK]] +
+          (SUM2_W - SUM2_LOW_W)'(pick_power_q[WIN_POWER_W-1:SUM2_LOW_W]) +
+          (SUM2_W - SUM2_LOW_W)'(sum_power_carry_q[stage_group_q[ST_PICK]]);
     end
     if (pick_sum_q) begin
       sum_offset_q[stage_group_q[ST_PICK]] <= sum_offset_q[stage_group_q[ST_PICK]] +
@@ -439,8 +424,8 @@ module tic_og_loop
   logic signed  [    RC_W-SPLIT_W-1:0] gain_neg_high_q;
   gain_sum_t                           gain_sum_q;  // Y(c) + 2^15
   logic         [ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
-  base_offset_t [ ST_SCALE:ST_RESOLVE] base_offset_q;
-  base_gain_t   [ ST_CLAMP:ST_RESOLVE] base_gain_q;
+  base_offset_t                        base_offset_q;
+  base_gain_t   [   ST_CLAMP:ST_SCALE] base_gain_q;
   logic signed  [             E_W-1:0] mean_dev_shifted;
   logic signed  [    M1_W+SCALE_MAX:0] mean_scaled_wide;
   logic         [  M2_W+SCALE_MAX-1:0] power_scaled_wide;
@@ -453,12 +438,12 @@ module tic_og_loop
   offset_sum_t                         offset_clamped;
   gain_sum_t                           gain_clamped;
   rc_t                                 gain_neg_clamp;
-  up_t                                 resolved_up;
+  up_t                                 lane_up;
 
   // M1 and M2 fit their formats, because W1 and W2 sum at most 2^nu values.
-  assign resolved_up = up_q[stage_group_q[ST_RESOLVE]];
-  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(resolved_mean_q) <<< resolved_up;
-  assign power_scaled_wide = (M2_W + SCALE_MAX)'(resolved_power_q) << resolved_up;
+  assign lane_up = up_q[stage_group_q[ST_PICK]];
+  assign mean_scaled_wide = (M1_W + SCALE_MAX + 1)'(pick_mean_q) <<< lane_up;
+  assign power_scaled_wide = (M2_W + SCALE_MAX)'(pick_power_q) << lane_up;
 
   assign power_dev_high = {1'b0, power_high_q} - {1'b0, power_avg_high_q} -
       (M2_W - F_LOW_W + 1)'(power_dev_low_q[F_LOW_W]);
@@ -514,8 +499,8 @@ module tic_og_loop
   end
 
   always_ff @(posedge clk_i) begin
-    base_offset_q <= {base_offset_q[ST_SCALE-1:ST_RESOLVE], pick_base_offset_q};
-    base_gain_q <= {base_gain_q[ST_CLAMP-1:ST_RESOLVE], pick_base_gain_q};
+    base_offset_q <= pick_base_offset_q;
+    base_gain_q <= {base_gain_q[ST_CLAMP-1:ST_SCALE], pick_base_gain_q};
 
     // Scale
     mean_scaled_q <= mean_scaled_wide[M1_W-1:0];
@@ -527,7 +512,7 @@ module tic_og_loop
         {1'b0, power_avg_q[stage_group_q[ST_SCALE]][F_LOW_W-1:0]};
     power_high_q <= power_scaled_q[M2_W-1:F_LOW_W];
     power_avg_high_q <= power_avg_q[stage_group_q[ST_SCALE]][M2_W-1:F_LOW_W];
-    base_leak_q <= BL_W'(base_offset_q[ST_SCALE]) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
+    base_leak_q <= BL_W'(base_offset_q) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
 
     // Loop scales
     mean_dev_prod_q <= mean_dev_q * $signed({1'b0, offset_scale_q[stage_group_q[ST_DEV]]});
@@ -640,7 +625,7 @@ module tic_og_loop
   `TIC_OG_LOOP_ASSERT(a_scaled_fit, busy_q && count_q == phase_t'(SCALE_COUNT) |-> scaled_fit == '1)
   `TIC_OG_LOOP_ASSERT(a_means_fit, busy_q && count_q == phase_t'(MEAN_COUNT) |-> means_fit == '1)
   `TIC_OG_LOOP_ASSERT(a_lane_scaled_fit,
-                      stage_valid_q[ST_RESOLVE] && groups_q[stage_group_q[ST_RESOLVE]] |-> $signed
+                      stage_valid_q[ST_PICK] && groups_q[stage_group_q[ST_PICK]] |-> $signed
                       (mean_scaled_wide[M1_W+SCALE_MAX:M1_W-1])
                       inside {0, -1} && power_scaled_wide[M2_W+SCALE_MAX-1:M2_W] == '0)
 

@@ -85,8 +85,8 @@ module tic_og_win
 
   // CHANNEL SUMS
   // Each sum is two short adders. The carry out of the low half goes into the high half on the
-  // next slot that adds, and the loop resolves the held copy as it reads it. The data registers
-  // need no reset, because a decision only follows a window whose first slot restarted them.
+  // next slot that adds, and the decision resolves it into the held copy. The data registers need
+  // no reset, because a decision only follows a window whose first slot restarted them.
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     win_mean_t                         mean_q;
     win_power_t                        power_q;
@@ -135,11 +135,14 @@ module tic_og_win
         mean_q  <= '0;
         power_q <= '0;
       end
-      // The tracker reads W2 whole, so the pending carry is resolved into the held copy.
       if (decision_i.decide) begin
         mean_prev_q <= mean_held_q;
         power_prev_q <= power_held_q;
-        mean_held_q <= mean_q;
+        mean_held_q <= '{
+            high: mean_q.high + MEAN_HIGH_W'(mean_q.carry),
+            carry: 1'b0,
+            low: mean_q.low
+        };
         power_held_q <= '{
             high: power_q.high + POWER_HIGH_W'(power_q.carry),
             carry: 1'b0,

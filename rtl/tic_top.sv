@@ -73,7 +73,6 @@ module tic_top
   msd_state_t                   msd_state;
   msd_state_t                   msd_snapshot;
   msd_ctrl_t                    msd_ctrl;
-  og_state_t                    og_state;
   og_state_t                    og_snapshot;
   acc_t            [ LANES-1:0] window_power;
   og_state_t                    track_og;
@@ -123,7 +122,6 @@ module tic_top
       .decision_i    (decision),
       .run_i         (og_run),
       .work_i        (ctx_status.work_set),
-      .state_o       (og_state),
       .snapshot_o    (og_snapshot),
       .taken_o       (og_taken),
       .window_power_o(window_power),
@@ -131,13 +129,9 @@ module tic_top
   );
 
   // TRACKER POWER
-  // The tracker takes W2 of the window that C sums, so the recursive power of the committed state
-  // has no load here.
-  logic unused_recursive_power;
-
-  assign track_og.mean = og_state.mean;
+  // The tracker takes W2 of the window that C sums and reads no mean.
+  assign track_og.mean  = '0;
   assign track_og.power = window_power;
-  assign unused_recursive_power = ^og_state.power;
 
   tic_fdcorr u_fdcorr (
       .clk_i  (clk_i),

@@ -18,7 +18,6 @@ module tic_offgain_tb;
   qual_decision_t              decision;
   og_run_t                     run;
   coef_set_t                   work;
-  og_state_t                   state;
   og_state_t                   snapshot;
   og_result_t                  result;
   logic           [GROUPS-1:0] taken_groups;
@@ -50,7 +49,6 @@ module tic_offgain_tb;
       .decision_i    (decision),
       .run_i         (run),
       .work_i        (work),
-      .state_o       (state),
       .snapshot_o    (snapshot),
       .taken_o       (taken_groups),
       .window_power_o(window_power),
@@ -105,7 +103,6 @@ module tic_offgain_tb;
   endfunction
 
   acc_model_t power_live, power_commit, mean_live, mean_commit;
-  acc_model_t power_held, mean_held;  // committed as the last decision left it
 
   task automatic model_clear();
     foreach (power_live[lane]) begin
@@ -118,10 +115,6 @@ module tic_offgain_tb;
 
   task automatic model_reset();
     model_clear();
-    foreach (power_held[lane]) begin
-      power_held[lane] = 0;
-      mean_held[lane]  = 0;
-    end
   endtask
 
   // The estimators take the terms of a slot one edge after the cycle that shows them, together
@@ -145,8 +138,6 @@ module tic_offgain_tb;
         if (d.pass[lane_group(lane, t.mode)]) begin
           power_commit[lane] = power_live[lane];
           mean_commit[lane]  = mean_live[lane];
-          power_held[lane]   = power_live[lane];
-          mean_held[lane]    = mean_live[lane];
         end else begin
           power_live[lane] = power_commit[lane];
           mean_live[lane]  = mean_commit[lane];
@@ -154,15 +145,6 @@ module tic_offgain_tb;
       end
     end
   endtask
-
-  function automatic og_state_t model_state();
-    og_state_t s;
-    foreach (power_held[lane]) begin
-      s.power[lane] = acc_t'(power_held[lane]);
-      s.mean[lane]  = acc_signed_t'(mean_held[lane]);
-    end
-    return s;
-  endfunction
 
   function automatic og_state_t model_snapshot();
     og_state_t s;
@@ -315,22 +297,21 @@ module tic_offgain_tb;
     return r;
   endfunction
 
-  // A held sum as the hardware keeps it, with the carry of the low half not yet in the high half
+  // A held sum as the hardware keeps it, resolved. The loop ignores the carry bit, so it is set at
+  // random.
   function automatic win_mean_t split_mean(input wide_t value);
     win_mean_t held;
-    logic carry = value >= 65536 || value < 0 ? 1'($urandom) : 1'b0;
     held.low   = value[WIN_MEAN_LOW_W-1:0];
-    held.carry = carry;
-    held.high  = (WIN_MEAN_W - WIN_MEAN_LOW_W)'((value >>> WIN_MEAN_LOW_W) - wide_t'(carry));
+    held.carry = 1'($urandom);
+    held.high  = (WIN_MEAN_W - WIN_MEAN_LOW_W)'(value >>> WIN_MEAN_LOW_W);
     return held;
   endfunction
 
   function automatic win_power_t split_power(input wide_t value);
     win_power_t held;
-    logic carry = (value >> WIN_POWER_LOW_W) != 0 ? 1'($urandom) : 1'b0;
     held.low   = value[WIN_POWER_LOW_W-1:0];
-    held.carry = carry;
-    held.high  = (WIN_POWER_W - WIN_POWER_LOW_W)'((value >> WIN_POWER_LOW_W) - wide_t'(carry));
+    held.carry = 1'($urandom);
+    held.high  = (WIN_POWER_W - WIN_POWER_LOW_W)'(value >> WIN_POWER_LOW_W);
     return held;
   endfunction
 
@@ -515,7 +496,6 @@ module tic_offgain_tb;
     end
     #0.1;
     // the committed state and the held sums after the previous edges
-    check(state === model_state(), $sformatf("held state at cycle %0d", cycle_count));
     check(snapshot === model_snapshot(), $sformatf("committed state at cycle %0d", cycle_count));
     check(taken_groups === held_taken(), $sformatf("taken groups at cycle %0d", cycle_count));
     for (int lane = 0; lane < LANES && held_valid; lane++) begin
@@ -645,8 +625,8 @@ module tic_offgain_tb;
     repeat (10) tap_cycle(1'b0, 1'b0, 2'b11, 0, '0, 1'b0);
     rst_n = 1'b0;
     @(negedge clk);
-    check(state === '0 && snapshot === '0 && result === '0 && taken_groups === '0,
-          "state, sums and result at reset values during reset");
+    check(snapshot === '0 && result === '0 && taken_groups === '0,
+          "snapshot, sums and result at reset values during reset");
     rst_n = 1'b1;
     model_reset();
     sums_reset();
