@@ -1451,14 +1451,15 @@ loops in the interface specification). A window is taken only when the next wind
 also qualified, so the window before a failing one never enters the coefficients. The loop then sees
 two windows of delay, which is stable at gains of 2^-4 and below. Early in the ramp, where the gains
 are large, the loops still run on the window just decided, and a window taken there is diluted by the
-mean of the later ones. With the late runs (``scripts/run_tests.sh --one <build> <test> 1 +BUDGET``):
+mean of the later ones. The worst spur after any corner, from ``scripts/run_tests.sh --one <build>
+<test> 1`` (with ``+BUDGET`` for the offset figures, which leaves the runs unchanged):
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Worst after a corner, before
-     - Worst after a corner, late runs
+     - Before
+     - Late runs
      - Offset error after corner 0
    * - small ``cal_corners_dual``
      - -69.49 dBc (corner 3)
@@ -1466,14 +1467,18 @@ mean of the later ones. With the late runs (``scripts/run_tests.sh --one <build>
      - 0.02 LSB RMS
    * - large ``cal_corners_single``
      - -69.35 dBc (corner 0)
-     - -76.91 dBc (corner 1)
+     - -75.97 dBc (corner 1)
      - 0.020 LSB RMS (0.40 before)
    * - large ``cal_corners_dual``
      - -69.32 dBc (corner 2)
-     - -73.04 dBc (corner 2)
+     - -72.94 dBc (corner 2)
      - 0.024 and 0.021 LSB RMS (0.41 and 0.40 before)
 
+The large figures before the change come from budget runs that still read the registers, which moved
+them by a clock edge, so they differ from the plain runs by a few tenths of a dB.
+
 What is left after the corners is sampling error. The skew tracker also runs on the window that holds
-the start of a corner, and in large single seed 1 it leaves 0.0014 Ts RMS after corner 0 against
-0.00005 Ts at the baseline, which alone predicts -78 dBc. The worst small figure is the clipping
-corner, whose windows pass by design, and it is the same as before the change.
+the start of a corner, and in large single seed 1 it leaves 0.0015 Ts RMS after corner 0 against
+0.00005 Ts at the baseline, which alone predicts -77.2 dBc. In large dual seed 1 it predicts -74.9 dBc
+for group 1 after corner 2. The worst small figure is the clipping corner, whose windows pass by
+design, and it is the same as before the change.

@@ -1080,10 +1080,11 @@ class tic_target_test extends tic_test;
   // (output LSB), gain (2^-18), d (2^-20 Ts) and code from the registers, and the true offset
   // (LSB), gain, skew and step (Ts). tic_budget.py turns them into the error budget.
   // With budget_from_model the values are taken from the model, which the scoreboard holds to
-  // every register read, so that the lines leave the timing of the run as it is without them.
+  // every register read, so that the lines leave the timing of the run as it is without them. The
+  // model is not synchronized first, because that can wait for a clock edge, so it may be up to an
+  // edge behind.
   task budget_lines(longint mark);
     bit [31:0] data;
-    if (budget_from_model) model_sync();
     for (int g = 0; g < groups; g++) begin
       real freq = 0.0;
       real amplitude = env.fe.gauss_rms[g];
