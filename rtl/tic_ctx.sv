@@ -307,54 +307,65 @@ module tic_ctx
                       loop_epoch_q == epoch_q && !set_change;
 
   // WORKING SETS
-  always_comb begin
-    work_d = work_q;
+  // Every lane of every mode has next-state logic of its own, with a plain enable per source, so
+  // that the write is not one wide multiplexer indexed by mode and lane. Later sources win: the
+  // calibration reset, the staging fields, the trim landing (or a fold), the loop write-back.
+  // Landings and folds write the mode that ran before this slot, because a landing is never taken
+  // on a switch slot.
+  for (genvar m = 0; m < MODES; m++) begin : g_work_mode
+    logic reset_mode;
+    logic apply_mode;
+    logic land_mode;
+    logic loop_mode;
 
-    // Calibration reset
-    if (cal_take) begin
-      work_d[mode_next] = '0;
-    end
+    assign reset_mode = cal_take && mode_next == mode_e'(m);
+    assign apply_mode = apply_take && mode_next == mode_e'(m);
+    assign land_mode  = (land_take || fold) && mode_q == mode_e'(m);
+    assign loop_mode  = loop_store && mode_q == mode_e'(m);
 
-    // Staging fields
-    if (apply_take) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (apply_offset_q) begin
-          work_d[mode_next][l].offset = stage_d[l].offset;
+    for (genvar l = 0; l < LANES; l++) begin : g_work_lane
+      logic  land_lane;
+      logic  loop_lane;
+      coef_t next;
+
+      assign land_lane = land_mode && trim_link_i.land_mask[l];
+      assign loop_lane = loop_mode && loop_lane_q == lane_idx_t'(l);
+
+      always_comb begin
+        next = reset_mode ? '0 : work_q[m][l];
+
+        // Staging fields
+        if (apply_mode && apply_offset_q) begin
+          next.offset = stage_d[l].offset;
         end
-        if (apply_gain_q) begin
-          work_d[mode_next][l].gain = stage_d[l].gain;
+        if (apply_mode && apply_gain_q) begin
+          next.gain = stage_d[l].gain;
         end
-        if (apply_skew_q) begin
-          work_d[mode_next][l].skew = stage_d[l].skew;
-          work_d[mode_next][l].esq  = stage_d[l].esq;
+        if (apply_mode && apply_skew_q) begin
+          next.skew = stage_d[l].skew;
+          next.esq  = stage_d[l].esq;
+        end
+
+        // Trim landing or fold
+        if (land_lane) begin
+          next.skew = trim_link_i.land_skew[l];
+          next.esq  = trim_link_i.land_esq[l];
+        end
+
+        // Loop write-back, FIELD_ESQ is neither staged nor written back
+        if (loop_lane && loop_field_q == FIELD_OFFSET) begin
+          next.offset = offset_t'(loop_data_q);
+        end
+        if (loop_lane && loop_field_q == FIELD_GAIN) begin
+          next.gain = gain_t'(loop_data_q);
+        end
+        if (loop_lane && loop_field_q == FIELD_SKEW) begin
+          next.skew = skew_t'(loop_data_q);
+          next.esq  = loop_esq;
         end
       end
-    end
 
-    // Trim landing, or a cancelled event folded into the outgoing mode. Both write the mode that
-    // ran before this slot, because a landing is never taken on a switch slot.
-    if (land_take || fold) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (trim_link_i.land_mask[l]) begin
-          work_d[mode_q][l].skew = trim_link_i.land_skew[l];
-          work_d[mode_q][l].esq  = trim_link_i.land_esq[l];
-        end
-      end
-    end
-
-    // Loop write-back
-    if (loop_store) begin
-      unique case (loop_field_q)
-        FIELD_OFFSET: work_d[mode_q][loop_lane_q].offset = offset_t'(loop_data_q);
-        FIELD_GAIN: work_d[mode_q][loop_lane_q].gain = gain_t'(loop_data_q);
-        FIELD_SKEW: begin
-          work_d[mode_q][loop_lane_q].skew = skew_t'(loop_data_q);
-          work_d[mode_q][loop_lane_q].esq  = loop_esq;
-        end
-        // verilator coverage_off
-        default: ;  // FIELD_ESQ is neither staged nor written back
-        // verilator coverage_on
-      endcase
+      assign work_d[m][l] = next;
     end
   end
 
