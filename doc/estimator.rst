@@ -1273,60 +1273,66 @@ Gain floor and drift
 --------------------
 
 TRACK_FLOOR sets the smallest loop gain, 2^-TRACK_FLOOR. It decides how fast the tracker follows a skew
-drift and how long it keeps averaging. Under a constant drift the tracker lags by the drift of about
-2^TRACK_FLOOR / g + 2^BETA_K / W + 2 windows, with g the modal gain (1.9 for lag 1 at the 0.09 fs tone
-of ``track_drift_single``). We measured floors of 7, 8 and 9 with the reset weights. The drift runs are
-``track_drift_single`` 5, 1 and 2 and ``track_drift_dual`` 1 of the small build and
-``track_drift_single`` 1 of the large build, which keep their own BETA_K of 11 and TRACK_INIT of 4. The
-drift and spur figures at 12 are those of the known-issues list, and only its RMSE runs were repeated.
+drift and how long it keeps averaging. Each relative error is a first-order loop with a time constant
+of about T = 2^TRACK_FLOOR / g + 2^BETA_K / W + 2 windows, with g the modal gain (1.95 for lag 1 at the
+0.09 fs tone of ``track_drift_single``). A drift of r per window leaves a lag of r T once the loop has
+settled, and a ramp of N windows leaves r T (1 - exp(-N / T)) at its end. We ran the drift tests, which
+keep their own BETA_K of 11 and TRACK_INIT of 4, at floors of 7, 9 and 12, and the spur and RMSE tests
+at the reset settings with only TRACK_FLOOR changed (``scripts/run_tests.sh`` with ``+TRACK_FLOOR``, on
+the RTL before the late offset and gain loop runs).
 
 .. list-table::
    :header-rows: 1
 
    * - TRACK_FLOOR
-     - Drift runs passed
-     - Drift left (Ts)
+     - T (windows)
+     - Drift left after 0.002 Ts over 2^16 frames (Ts)
+     - Drift followed with a lag of 0.001 Ts (Ts per 2^16 frames)
      - Spur runs met
-     - Residual, K = 4, 8, 16, 32 (Ts)
-     - Tracker theory, K = 4, 8, 16, 32 (Ts)
+     - Residual, K = 4, 8, 16, 32, seed 1 (Ts)
    * - 7
-     - 5 of 5
-     - 0.00050 to 0.00059
-     - 73 of 80
-     - 0.0070, 0.0068, (0.0095, 0.0037), (0.0263)
-     - 0.0058, 0.0062, 0.0079, 0.0112
-   * - 8
-     - 0 of 5
-     - 0.00090 to 0.00108
-     - 72 of 80
-     - 0.0052, 0.0054, (0.0061, 0.0047), (0.0198)
-     - 0.0042, 0.0045, 0.0058, 0.0082
+     - 75
+     - 0.00052 to 0.00059
+     - 0.0034
+     - 78 of 80
+     - 0.0031, 0.0067, 0.0112, 0.0253
    * - 9
-     - 0 of 5
-     - 0.00130 to 0.00150
-     - not run
-     - not run
-     - 0.0040, 0.0043, 0.0054, 0.0077
+     - 273
+     - 0.00128 to 0.00160
+     - 0.00094
+     - 80 of 80
+     - 0.0020, 0.0028, 0.0043, 0.0182
    * - 12 (reset)
-     - known issue
-     - 0.0019
-     - 72 of 80
-     - 0.0050, 0.0055, (0.0056, 0.0068), (0.0195)
-     - 0.0040, 0.0043, 0.0054, 0.0077
+     - 2114
+     - 0.00188
+     - 0.00012
+     - 80 of 80
+     - 0.0020, 0.0028, 0.0043, 0.0182
 
-At 8 and 9 every drift run fails the test's own check that its lag bound stays below half the ramp, and
-stops there, so the spur check after the ramp and the freeze did not run. The measured lag is already
-half the ramp at 8. A floor of 7 is therefore the largest that follows a 0.002 Ts ramp over 2^16 frames.
-Its lag is 0.3 times the drift per 2^16 frames, so it stays within 0.001 Ts for drifts of up to about
-0.0034 Ts per 2^16 frames. The same lag allows less than 0.0019 Ts per 2^16 frames at 8, and about
-0.00012 Ts at 12 by the formula above.
+The drift figures come from ``track_drift_single`` 1, 2 and 5 and ``track_drift_dual`` 1 of the small
+build and ``track_drift_single`` 1 of the large build, at 12 from ``track_drift_single`` 5 alone. The
+model gives 0.00058, 0.0013 and 0.0019 Ts for the same ramp. The residuals are those of
+``cal_rmse_dual`` (K = 4 and 16) and ``cal_rmse_single`` (K = 8 and 32) seed 1 at 2^17 frames, RMS
+over the groups of a run. The spur runs are the 80 lines of ``cal_spurs_single`` and
+``cal_spurs_dual``.
 
-The spur runs at 7 miss in small single seed 10 and in large single seeds 2 and 6 and dual seeds 2, 10,
-12 and 20, with the figures of the reset floor within 0.1 dB. Small dual seed 20 meets at 7 (-70.2 dBc,
-against -69.8 dBc at 12). At 8 the same eight runs miss as at 12, within 0.1 dB of the same
-figures. A floor of 7 costs late averaging, so the residual of the RMSE runs rises by 15% to 41%
-(theory 45%). Within 2^17 frames the gain schedule reaches only 2^-9, so floors of 9 and above give the
-same RMSE, and 8 costs about 6% in theory. The reset setting in the register table is 12.
+Only a floor of 7 or below follows the ramp of ``track_drift_single``, whose lag bound must stay below
+half the ramp. At 7 the small dual runs of seeds 10 and 20 miss -70 dBc (-65.3 and -65.8 dBc). In both,
+the group with the tone at 0.12439 fs (K = 4, near fs/8) keeps 0.0010 and 0.0017 Ts of sampling error
+against 0.0001 and 0.0006 Ts at 12, with the same offsets and gains. The error stays constant from 2^15
+frames on, so the faster loop follows a bias rather than noise. The residual of the RMSE runs rises by
+39% to 162%, and the block's own estimate by 40% to 127%, because the loop stops averaging after 32
+updates and the step learners are armed from then on.
+
+At the reset TRACK_INIT of 1 the gain shift reaches 9 after 224 updates and 10 after 480. Tracking
+starts after 2^14 frames at the earliest, so within 2^17 frames every floor from 9 up gives the same
+tracker gains, and the spur and RMSE runs at 9 and 12 differ only where a step learner, armed once the
+shift has reached the floor, runs at 9 (own estimate 0.0078 against 0.0071 Ts at K = 8). Over 2^20
+frames the floor of 9 stops the averaging. The residual then stays at 0.0025 Ts at K = 4 and 8, 0.0051
+at K = 16 and 0.0066 Ts at K = 32, where at 12 it falls to 0.00085, 0.00073, 0.0015 and 0.0014 Ts.
+
+The reset value therefore stays at 12. It follows about 0.00012 Ts per 2^16 frames with a lag of
+0.001 Ts, and a system that needs faster drift tracking can lower TRACK_FLOOR at the cost above.
 
 Offset and gain loops
 ---------------------
