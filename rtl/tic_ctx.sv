@@ -18,7 +18,8 @@ module tic_ctx
     input  loop_write_t             loop_write_i,
     input  logic                    loop_commit_i,
     output epoch_t                  epoch_o,
-    output gen_t                    gen_o
+    output gen_t                    gen_o,
+    output gen_t                    gen_next_o      // generation after this slot
 );
 
   localparam logic [2:0] FREE_ALL = 3'(BANKS - 1);
@@ -442,6 +443,10 @@ module tic_ctx
   end
 
   assign gen_o = gen_q;
+
+  // tic_trim judges an automatic request on the state after the slot, so it gets gen_d. Every term
+  // of the advance is a flop, which keeps this a short decode in front of the request logic.
+  assign gen_next_o = gen_d;
 
   // SLOT CONTROL
   always_comb begin

@@ -62,6 +62,7 @@ module tic_top
   logic                         loop_commit;
   epoch_t                       epoch;
   gen_t                         gen;
+  gen_t                         gen_next;
 
   // Calibration plane
   cal_cfg_t                     cal_cfg;
@@ -222,7 +223,8 @@ module tic_top
       .loop_write_i (loop_write),
       .loop_commit_i(loop_commit),
       .epoch_o      (epoch),
-      .gen_o        (gen)
+      .gen_o        (gen),
+      .gen_next_o   (gen_next)
   );
 
   tic_trim u_trim (
@@ -235,7 +237,7 @@ module tic_top
       .ctx_next_i   (ctx_next),
       .trim_link_o  (trim_link),
       .trim_next_o  (trim_next),
-      .gen_i        (gen),
+      .gen_next_i   (gen_next),
       .auto_event_i (auto_event),
       .auto_status_o(auto_status),
       .trim_code_o  (trim_code_o),

@@ -11,7 +11,7 @@ module tic_trim
     input  ctx_link_t                ctx_next_i,     // link of the next slot
     output trim_link_t               trim_link_o,
     output trim_link_t               trim_next_o,    // link of the next slot
-    input  gen_t                     gen_i,
+    input  gen_t                     gen_next_i,     // generation after this slot
     input  auto_event_t              auto_event_i,
     output auto_status_t             auto_status_o,
     output trim_code_t   [LANES-1:0] trim_code_o,
@@ -177,10 +177,12 @@ module tic_trim
   // after this slot, as a move written at that edge is. A landing or an apply taken on this slot
   // leaves nothing busy or pending, and an event started, an apply accepted or a calibration reset
   // requested in this cycle refuses it.
-  // gen_i does not include an advance on this slot, so a switch here is checked on its own. A skew
-  // apply or a reference change on this slot is not seen until the next cycle.
+  // The generation includes the advance of a switch, a skew apply or a reference change taken on
+  // this slot. A switch here is also refused on its own, so a generation count that has wrapped
+  // back to the window's never lets a request across a switch.
   assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy_d && !ctx_next_i.apply_pending &&
-                   !ctx_next_i.cal_pending && !ctx_link_i.switch_take && auto_event_i.gen == gen_i;
+                   !ctx_next_i.cal_pending && !ctx_link_i.switch_take &&
+                   auto_event_i.gen == gen_next_i;
   assign auto_accept = auto_request && auto_ok;
   assign auto_dropped = auto_request && !auto_ok;
 

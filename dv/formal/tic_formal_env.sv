@@ -34,6 +34,7 @@ module tic_formal_env
   trim_link_t                  trim_next;
   epoch_t                      epoch;
   gen_t                        gen;
+  gen_t                        gen_next;
   auto_status_t                auto_status;
   lane_map_t    [   MODES-1:0] lane_map;
   logic         [        15:0] stage_data_q;
@@ -97,7 +98,8 @@ module tic_formal_env
       .loop_write_i (loop_write),
       .loop_commit_i(loop_commit_i),
       .epoch_o      (epoch),
-      .gen_o        (gen)
+      .gen_o        (gen),
+      .gen_next_o   (gen_next)
   );
 
   tic_trim u_trim (
@@ -110,7 +112,7 @@ module tic_formal_env
       .ctx_next_i   (ctx_next),
       .trim_link_o  (trim_link_o),
       .trim_next_o  (trim_next),
-      .gen_i        (gen),
+      .gen_next_i   (gen_next),
       .auto_event_i (auto_event_i),
       .auto_status_o(auto_status),
       .trim_code_o  (trim_code_o),
@@ -118,7 +120,7 @@ module tic_formal_env
   );
 
   logic unused_env;
-  assign unused_env = ^{epoch, auto_status};
+  assign unused_env = ^{epoch, gen, auto_status};
 
   // REGISTER PROTOCOL
   // Every command pulse is one APB write, and a write takes a setup and an access cycle.

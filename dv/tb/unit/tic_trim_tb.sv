@@ -28,6 +28,7 @@ module tic_trim_tb;
     bit cal_take;
     bit apply_pending;
     bit cal_pending;
+    bit gen_step;  // a skew apply or a reference change taken on the slot
     int mode;  // running mode before the slot
   } plan_t;
 
@@ -57,7 +58,7 @@ module tic_trim_tb;
       .ctx_next_i   (ctx_next),
       .trim_link_o  (trim_link),
       .trim_next_o  (trim_next),
-      .gen_i        (gen),
+      .gen_next_i   (gen),
       .auto_event_i (auto_event),
       .auto_status_o(auto_status),
       .trim_code_o  (trim_code),
@@ -171,6 +172,8 @@ module tic_trim_tb;
   int p_event_ok;
   int p_freeze;
   int p_apply;
+  int p_gen;
+  bit force_gen;
   bit plant;  // working set follows true steps, for the learning run
   bit force_switch;  // next slot switches to the other mode
   int force_apply;  // apply pending after the next slot: -1 random, 0 or 1 as given
@@ -280,6 +283,7 @@ module tic_trim_tb;
         cal_take: 0,
         apply_pending: 0,
         cal_pending: 0,
+        gen_step: 0,
         mode: 0
     };
   endfunction
@@ -514,6 +518,9 @@ module tic_trim_tb;
       gen_now++;
     end
 
+    // Skew apply or reference change
+    if (plan_now.gen_step) gen_now++;
+
     // Event strobe, on the first slot from its ready slot with two banks free
     if (ev_busy && !ev_cal && !ev_strobed && n >= ev_ready && plan_now.event_ok) begin
       count_strobe++;
@@ -744,6 +751,9 @@ module tic_trim_tb;
     end else begin
       plan_next.cal_take = plan_next.cal_pending && plan_next.event_ok;
     end
+    plan_next.gen_step = !plan_next.switch_take && !plan_next.cal_take &&
+                         (force_gen || chance(p_gen));
+    force_gen = 0;
   endtask
 
   // Lane map of the mode that does not run, written well ahead of any switch
@@ -951,6 +961,7 @@ module tic_trim_tb;
     p_event_ok = 1000;
     p_freeze = 0;
     p_apply = 0;
+    p_gen = 0;
     plant = 1;
     freeze = 0;
     for (int l = 0; l < M; l++) begin
@@ -1017,6 +1028,7 @@ module tic_trim_tb;
     p_event_ok = 1000;
     p_freeze = 0;
     p_apply = 0;
+    p_gen = 0;
     freeze = 0;
     hold_sets = 1;
     while (pend_auto || ev_busy || plan_now.cal_pending) cycle();
@@ -1115,6 +1127,7 @@ module tic_trim_tb;
     p_event_ok = 1000;
     p_freeze = 0;
     p_apply = 0;
+    p_gen = 0;
     freeze = 0;
     hold_sets = 1;
     force_apply = 0;
@@ -1193,6 +1206,26 @@ module tic_trim_tb;
     finish_case();
   endtask
 
+  // A skew apply or a reference change taken on slot n starts a new generation after the slot, so
+  // a request of the window's generation is dropped. One taken on slot n - 1 is seen by the window
+  // already, and the request is accepted.
+  task automatic generation_request_case();
+    quiet_knobs();
+    beyond_threshold();
+    force_gen = 1;
+    quiet_cycle();
+    check(plan_now.gen_step, "directed case: no generation step on the request slot");
+    request_cycle("directed: tracking request on the slot of a skew apply", 0);
+    finish_case();
+    quiet_knobs();
+    beyond_threshold();
+    force_gen = 1;
+    quiet_cycle();
+    quiet_cycle();
+    request_cycle("directed: tracking request on the slot after a skew apply", 1);
+    finish_case();
+  endtask
+
   // Step writes in the request cycle and in the cycle after it complete at the request edge and at
   // the edge before it, and both count for the held pairs.
   task automatic step_write_case();
@@ -1246,6 +1279,8 @@ module tic_trim_tb;
     plant = 0;
     force_switch = 0;
     force_apply = -1;
+    force_gen = 0;
+    p_gen = 0;
     hold_sets = 0;
     jump_sets = 0;
     reset_dut();
@@ -1260,6 +1295,7 @@ module tic_trim_tb;
     landing_request_case();
     apply_request_case(1);
     apply_request_case(0);
+    generation_request_case();
     step_write_case();
     print_budget = 30;
 
@@ -1273,6 +1309,7 @@ module tic_trim_tb;
     p_event_ok = 850;
     p_freeze = 20;
     p_apply = 3;
+    p_gen = 4;
     repeat (cycles) cycle();
 
     // Hardware reset in mid-traffic, then more traffic
