@@ -532,7 +532,9 @@ taken, carries the *restart* flag.
 A result of the plane (loop write-backs, an acquisition pass, a tracking event) belongs to the
 generation of the last slot of its window. Nothing of a window's work starts when that is not the
 present generation at the read point (below), and an automatic event is refused when its generation is
-not the present one at its request. Together with the epoch of the write port, this is how a mode
+not the present one at its request. For a request at edge k that is the generation after slot k - 1, so
+a skew apply taken on slot k - 1, or an ``EST_CTRL`` write that changes EST_REF and completes at edge
+k - 2, refuses it. Together with the epoch of the write port, this is how a mode
 switch, a calibration reset, a skew load or a reference change cancels work already in flight.
 
 Windows
@@ -886,11 +888,24 @@ d(m), the code and the step of the running mode at the read point:
    n(m)    = sign(t) x floor((abs(t) + floor(step / 2)) / step)
    code'   = clamp(code + n(m), 0, 127)
 
-The pass is an event on every channel of the group with the new codes code' and the held pairs
-d' = clamp(t(m) - (code' - code) x step, -31457, +31457), so a whole pass moves several codes at once and
-the fine skew keeps only the remainder. The reference channel keeps its code and its d.
-``IRQ_STATUS.EST_RANGE`` is set at edge E + CAL_EVENT when a code or a held d' of the pass had to be
-clamped, that is when the estimate lies beyond the combined trim and digital range, and
+The pass is an event on every channel of the group with the new codes code'. Like every trim event it
+takes its held pairs with the codes and steps at acceptance, so code_k and step_k below are the
+channel's code and step as they stand after the writes of its request edge k (Write-backs and events):
+
+.. code-block:: text
+
+   d'      = clamp(t(m) - (code' - code_k) x step_k, -31457, +31457)
+
+So a whole pass moves several codes at once and the fine skew keeps only the remainder. The reference
+channel keeps its code and its d. A ``TRIM_STEP`` write that completes between the read point and edge
+k changes d' but not code'. We read the step at the request rather than at the read point because d'
+compensates the analog move that the event makes, and the step at the request is the newest estimate
+of that move. Holding the steps of the read point would also need a second step register for every
+channel (512 flops in the large build) that only this event kind uses.
+
+``IRQ_STATUS.EST_RANGE`` is set at edge E + CAL_EVENT when a code' had to be clamped or the remainder
+t(m) - (code' - code) x step, with the code and the step of the read point, lies beyond plus or minus
+31457, that is when the estimate lies beyond the combined trim and digital range, and
 ``IRQ_STATUS.TRIM_RAIL`` is set at the same edge when a code was clamped. The square root and the divider are
 pipelined, shared and accept one operand per cycle.
 

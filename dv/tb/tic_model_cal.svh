@@ -296,7 +296,7 @@ class tic_window;
   bit tracker_ran[2];
   bit solved[2];
   int solve_code[M];
-  int solve_skew[M];
+  longint solve_total[M];  // d + s at the read point, the base of the held pair
   longint solve_estimate[M];
   int request_skew[M];  // working set of the running mode after slot k - 1, at the request
   bit solve_range[2];
@@ -337,7 +337,7 @@ class tic_window;
       gated_zz[l] = 0;
       variance[l] = 0;
       solve_code[l] = 0;
-      solve_skew[l] = 0;
+      solve_total[l] = 0;
       solve_estimate[l] = 0;
     end
     request_acquire = 0;

@@ -1827,7 +1827,7 @@ package tic_model_pkg;
         longint held;
         w.solve_estimate[l] = estimate[c];
         w.solve_code[l] = code[mode][l];
-        w.solve_skew[l] = work[mode].skew[l];
+        w.solve_total[l] = t;
         if (c == ref_channel) continue;
         if (code_next < 0 || code_next > 127) begin
           w.solve_rail[g] = 1;
@@ -1837,7 +1837,6 @@ package tic_model_pkg;
         held = t - (code_next - longint'(code[mode][l])) * step_size;
         if (held > longint'(SKEW_LIMIT) || held < -longint'(SKEW_LIMIT)) w.solve_range[g] = 1;
         w.solve_code[l] = int'(code_next);
-        w.solve_skew[l] = clamp_skew(held);
       end
       if (verbose) $display("[MODEL] window %0d: group %0d pass solved", w.last, g);
       return 1;
@@ -2021,9 +2020,12 @@ package tic_model_pkg;
         for (int c = 0; c < k_size; c++) begin
           int l = g * k_size + c;
           if (c == w.cfg.est_ref % k_size) continue;
+          // The held pair takes the code and the step at the request, as every event does, so a
+          // step written after the read point counts here but not in the split.
           mask[l]  = 1;
           codes[l] = w.solve_code[l];
-          skews[l] = w.solve_skew[l];
+          skews[l] = clamp_skew(w.solve_total[l] -
+                                (longint'(codes[l]) - longint'(code[m][l])) * longint'(step[m][l]));
         end
         if (!w.accept_ok) begin
           repeat_pass(w.mode, g);
