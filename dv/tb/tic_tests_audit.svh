@@ -1349,6 +1349,240 @@ class tic_test_audit_track_start extends tic_audit_test;
   endtask
 endclass
 
+// 8. GENERATION AND STEP OF AN ACQUISITION EVENT
+// A skew apply or an EST_REF change taken on slot k - 2, k - 1 or k of an acquisition request at
+// edge k. The generation after slot k - 1 is the one the request must match, so both drop it on
+// slots k - 2 and k - 1. The apply on slot k is still pending after slot k - 1 and drops it too,
+// and the reference change on slot k leaves it alone. A TRIM_STEP write between the read point and
+// the request counts for the held pair of its channel but not for the split.
+class tic_test_audit_generation extends tic_audit_test;
+  localparam int RefLow = 0;
+  localparam int RefHigh = 1;
+  int est_ref;
+  int settle;
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new("audit_generation", vif, seed);
+    watchdog_cycles = 3000000;
+  endfunction
+
+  function int read_signed(bit [31:0] data);
+    return int'($signed(data));
+  endfunction
+
+  function int clamped(longint d);
+    if (d > longint'(SKEW_LIMIT)) return SKEW_LIMIT;
+    if (d < -longint'(SKEW_LIMIT)) return -SKEW_LIMIT;
+    return int'(d);
+  endfunction
+
+  function bit skew_applied_on(longint slot);
+    foreach (sb.model.commits[i])
+    if (sb.model.commits[i].slot == slot && sb.model.commits[i].applied == 3'b100) return 1;
+    return 0;
+  endfunction
+
+  task write_est_ref(int value, longint e);
+    bit [31:0] data = {7'b0, 1'b1, 3'b0, 5'(value), 3'b0, 5'd7, 2'b0, 5'd6, 1'b0};
+    if (e < 0) wr(ADDR_EST_CTRL, data);
+    else wr_at(ADDR_EST_CTRL, data, e);
+    est_ref = value;
+  endtask
+
+  // Status read at edge k + 2, or as soon after it as the last write allows and well before the
+  // strobe, then the drop flag, and the strobes of the pass once it had time to land
+  task expect_request(longint k, bit accept, string tag);
+    bit [31:0] data;
+    int strobes;
+    longint status_slot = k + 2;
+    if (slot_now() + 6 > status_slot) status_slot = slot_now() + 6;
+    read_at(ADDR_STATUS, status_slot, data);
+    check(data[4] == accept && !data[2], $sformatf(
+          "%s: STATUS %08h at edge k + %0d, TRIM_BUSY %0d and no apply pending",
+          tag,
+          data,
+          status_slot - k,
+          accept
+          ));
+    rd(ADDR_ERR, data);
+    check(data[ERR_AUTO_DROPPED] == !accept && !data[ERR_APPLY_REFUSED] &&
+              !data[ERR_MOVE_REFUSED], $sformatf(
+          "%s: ERR %02h, the request %0s", tag, data[5:0], accept ? "accepted" : "dropped"));
+    wait_slot(k + MOVE_PREP + longint'(settle) + 16);
+    model_sync();
+    check(!sb.model.event_busy, $sformatf("%s: no event busy after the landing time", tag));
+    strobes = strobes_after(slot_edge(k));
+    check(strobes == (accept ? 1 : 0), $sformatf(
+          "%s: %0d strobes after the request, %0d expected", tag, strobes, accept ? 1 : 0));
+    note($sformatf("%s: request at edge %0d %0s", tag, k, accept ? "accepted" : "dropped"));
+  endtask
+
+  // Skew apply at the frame sync of slot k - back
+  task skew_apply_case(int back);
+    tic_window w;
+    longint k;
+    longint take;
+    bit [31:0] data;
+    string tag = $sformatf("skew apply on slot k - %0d", back);
+    for (int l = 0; l < LANES; l++) begin
+      rd(BASE_SKEW + 4 * l, data);
+      wr(BASE_SKEW_STAGE + 4 * l, data);
+    end
+    wait_solved(w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    take = k - longint'(back);
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    env.traffic.sync_at(slot_edge(take));
+    freeze(1);
+    wr(ADDR_APPLY, 32'h104);
+    freeze(0);
+    check(last_apb_slot() < take - 1, $sformatf("%s: apply armed ahead of the sync", tag));
+    expect_request(k, 0, tag);
+    model_sync();
+    check(skew_applied_on(take), $sformatf("%s: skew apply committed on sync slot %0d", tag, take));
+  endtask
+
+  // EST_CTRL write that changes EST_REF at edge k - back - 1, which the generation takes on slot
+  // k - back
+  task ref_change_case(int back);
+    tic_window w;
+    longint k;
+    string tag = $sformatf("EST_REF change on slot k - %0d", back);
+    wait_solved(w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    write_est_ref(est_ref == RefLow ? RefHigh : RefLow, slot_edge(k - longint'(back) - 1));
+    expect_request(k, back == 0, tag);
+  endtask
+
+  // TRIM_STEP of a moved channel written between the read point and the request
+  task step_case();
+    tic_window w;
+    longint k;
+    longint e;
+    int group;
+    int size;
+    int lane = -1;
+    int d_read;
+    int code_before;
+    int code_after;
+    int step_before;
+    int new_step;
+    int estimate;
+    int want;
+    int want_old;
+    bit [31:0] data;
+    string tag = "TRIM_STEP between the read point and the request";
+    wait_solved(w);
+    if (w == null) return;
+    k = w.last + EVENT_EDGE;
+    group = w.solved[0] ? 0 : 1;
+    size = channels();
+    for (int c = 0; c < size && lane < 0; c++) begin
+      int l = group * size + c;
+      if (c != w.cfg.est_ref % size && w.solve_code[l] != sb.model.code[sb.model.mode][l]) lane = l;
+    end
+    if (lane < 0) begin
+      note($sformatf("%s: the pass of window %0d moves no code, case not run", tag, w.last));
+      return;
+    end
+    rd(BASE_SKEW + 4 * lane, data);
+    d_read = read_signed(data);
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    code_before = int'(data);
+    rd(BASE_TRIM_STEP + 4 * lane, data);
+    step_before = int'(data);
+    new_step = step_before + rng.range(300, 900) * ((rng.range(0, 1) == 0) ? -1 : 1);
+    if (new_step < STEP_LOWEST) new_step = step_before + 600;
+    wr(ADDR_ERR, 32'h3F);
+    flags.clear();
+    e = slot_edge(w.last + DECIDE_EDGE) + longint'(rng.range(1, 40));
+    if (e < edge_now() + 8) e = edge_now() + 8;
+    if (e >= slot_edge(k)) e = slot_edge(k) - 1;
+    wr_at(BASE_TRIM_STEP + 4 * lane, 32'(new_step), e);
+    expect_request(k, 1, tag);
+    rd(BASE_ACQ_EST + 4 * lane, data);
+    estimate = read_signed(data);
+    rd(BASE_TRIM_CODE + 4 * lane, data);
+    code_after = int'(data);
+    rd(BASE_SKEW + 4 * lane, data);
+    want = clamped(longint'(d_read) + longint'(estimate) -
+                   (longint'(code_after) - longint'(code_before)) * longint'(new_step));
+    want_old = clamped(longint'(d_read) + longint'(estimate) -
+                       (longint'(code_after) - longint'(code_before)) * longint'(step_before));
+    note($sformatf(
+         "%s: lane %0d step %0d to %0d at E + %0d, code %0d to %0d, d %0d, s %0d, pair %0d",
+         tag,
+         lane,
+         step_before,
+         new_step,
+         e - slot_edge(w.last),
+         code_before,
+         code_after,
+         d_read,
+         estimate,
+         read_signed(data)
+         ));
+    check(read_signed(data) == want, $sformatf(
+          "%s: SKEW[%0d] %0d after the landing, %0d expected with the step of the request (%0d with the read point's)",
+          tag,
+          lane,
+          read_signed(
+              data
+          ),
+          want,
+          want_old
+          ));
+    model_sync();
+    check(sb.model.work[sb.model.mode].skew[lane] == want, $sformatf(
+          "%s: the model holds SKEW[%0d] %0d, %0d expected",
+          tag,
+          lane,
+          sb.model.work[sb.model.mode].skew[lane],
+          want
+          ));
+    wr(BASE_TRIM_STEP + 4 * lane, 32'(step_before));
+  endtask
+
+  task rounds();
+    note($sformatf("mode %0d: SETTLE %0d", sb.model.mode, settle));
+    skew_apply_case(1);
+    skew_apply_case(2);
+    skew_apply_case(0);
+    ref_change_case(1);
+    ref_change_case(2);
+    ref_change_case(0);
+    step_case();
+    step_case();
+  endtask
+
+  virtual task body();
+    env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    hw_reset();
+    settle = rng.range(1, 5);
+    set_settle(settle);
+    wr(ADDR_ACQ_SETTLED, 2);
+    wr(ADDR_ACQ_PASSES, 15);
+    write_est_ref(RefLow, -1);
+    rounds();
+    switch_mode_now(1);
+    rounds();
+    read_working_set_all();
+    read_plane_status();
+    model_sync();
+    note($sformatf(
+         "%0d automatic events accepted, %0d dropped", sb.model.auto_accepted, sb.model.auto_dropped
+         ));
+  endtask
+endclass
+
 // FACTORY
 function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
                                            longint unsigned seed);
@@ -1379,6 +1613,10 @@ function automatic tic_test audit_test_for(string name, virtual tic_tb_if vif,
     end
     "audit_track_start": begin
       tic_test_audit_track_start t = new(vif, seed);
+      return t;
+    end
+    "audit_generation": begin
+      tic_test_audit_generation t = new(vif, seed);
       return t;
     end
     default: return null;
