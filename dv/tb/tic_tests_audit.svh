@@ -1405,9 +1405,9 @@ class tic_test_audit_generation extends tic_audit_test;
           accept
           ));
     rd(ADDR_ERR, data);
-    check(data[ERR_AUTO_DROPPED] == !accept && !data[ERR_APPLY_REFUSED] &&
-              !data[ERR_MOVE_REFUSED], $sformatf(
-          "%s: ERR %02h, the request %0s", tag, data[5:0], accept ? "accepted" : "dropped"));
+    check(data[ERR_AUTO_DROPPED] == !accept && !data[ERR_APPLY_REFUSED] && !data[ERR_MOVE_REFUSED],
+          $sformatf("%s: ERR %02h, the request %0s", tag, data[5:0], accept ? "accepted" : "dropped"
+          ));
     wait_slot(k + MOVE_PREP + longint'(settle) + 16);
     model_sync();
     check(!sb.model.event_busy, $sformatf("%s: no event busy after the landing time", tag));
@@ -1520,12 +1520,16 @@ class tic_test_audit_generation extends tic_audit_test;
          lane,
          step_before,
          new_step,
-         e - slot_edge(w.last),
+         e - slot_edge(
+             w.last
+         ),
          code_before,
          code_after,
          d_read,
          estimate,
-         read_signed(data)
+         read_signed(
+             data
+         )
          ));
     check(read_signed(data) == want, $sformatf(
           "%s: SKEW[%0d] %0d after the landing, %0d expected with the step of the request (%0d with the read point's)",

@@ -752,7 +752,7 @@ module tic_trim_tb;
       plan_next.cal_take = plan_next.cal_pending && plan_next.event_ok;
     end
     plan_next.gen_step = !plan_next.switch_take && !plan_next.cal_take &&
-                         (force_gen || chance(p_gen));
+        (force_gen || chance(p_gen));
     force_gen = 0;
   endtask
 
