@@ -335,3 +335,28 @@ says. They are kept here so that every fix has its test.
        one cycle before the window's latched bank mode, so a window could sum onto the previous one.
      - The window-mode clear follows the bank mode latched for the window.
      - Unit ``tic_msd_tb`` (random case toggling TRACK, cases ``window`` and ``window_full``).
+   * - F11
+     - medium
+     - Corner inputs after convergence, large build: the window that holds the start of a corner (the
+       fs/K tone) still qualifies and the loops take it, the next window fails, and nothing corrects
+       what it wrote. 0.40 LSB RMS of offset in spatial mode 1 stayed at a loop gain of about 2^-9, and
+       the spurs after three corners reached -69.1 to -69.8 dBc.
+     - Once both loop shifts of a group are 4 or more, its loops run one window late and take a window
+       only when the next window has qualified with no restart in between. Two windows of delay are
+       stable at gains of 2^-4 and below.
+     - ``cal_corners_single``, ``cal_corners_dual`` (both builds), ``og_loops``, ``og_drift``, unit
+       ``tic_offgain_tb`` (late runs taken and dropped).
+   * - F12
+     - medium
+     - An automatic trim request at edge k after a skew apply or an EST_REF change taken on slot k - 1
+       was accepted, because tic_trim compared the window's generation with the one before the slot.
+     - tic_ctx hands tic_trim the generation after the slot, a 3-bit increment behind flops.
+     - ``audit_generation`` (both builds), unit ``tic_trim_tb``, ``make formal``.
+   * - F13
+     - low
+     - The specification took an acquisition event's held pairs with the steps at the read point E + 48,
+       the design with the steps at the request, so a TRIM_STEP write between the two gave other pairs.
+     - The specification follows the rule of every trim event: codes and steps at the request, which
+       is the newest estimate of the analog move, and needs no second copy of every lane's step. The
+       model follows it.
+     - ``audit_generation`` (step writes between the read point and the request).
