@@ -1488,3 +1488,51 @@ the start of a corner, and in large single seed 1 it leaves 0.0015 Ts RMS after 
 0.00005 Ts at the baseline, which alone predicts -77.2 dBc. In large dual seed 1 it predicts -74.9 dBc
 for group 1 after corner 2. The worst small figure is the clipping corner, whose windows pass by
 design, and it is the same as before the change.
+
+Skew RMSE of the present design
+-------------------------------
+
+These are the figures of the RTL with the late offset and gain loop runs, window-mode MSD sums and the
+window-sum tracker, from ``make regress`` (reset settings, Gaussian input to 0.2 fs). The residual and
+the own estimate are the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the frame counts come
+from the 2^20-frame runs of seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Floor (Ts)
+     - Tracker theory (Ts)
+     - Residual (Ts)
+     - Own estimate (Ts)
+     - Residual holds 0.002 Ts from (frames)
+   * - 4
+     - 0.0030
+     - 0.0038
+     - 0.0045 (1.18)
+     - 0.0092
+     - 327,680 and 573,440
+   * - 8
+     - 0.0032
+     - 0.0040
+     - 0.0045 (1.13)
+     - 0.0073
+     - 475,136
+   * - 16
+     - 0.0041
+     - 0.0051
+     - 0.0056 (1.10)
+     - 0.0077
+     - 933,888 and 507,904
+   * - 32
+     - 0.0058
+     - 0.0073
+     - 0.0109 (1.49), 0.0079 (1.08) over seeds 7 to 30
+     - 0.0117
+     - 884,736
+
+The ratio to the tracker theory is in brackets. The own estimate does not hold 0.002 Ts within 2^20
+frames at any K (0.0040 to 0.0092 Ts at 2^20 frames), for the reason given in Step information within
+2^17 frames. At K = 4 to 16 the residual lies within 25% of the theory. At K = 32 it does over the 24
+seeds that were not used to find the excess, and seeds 1 to 6 lie in the tail that Slowest modes at
+K = 32 describes.

@@ -58,7 +58,8 @@ the same frame.
   channel gains cannot be told apart from the tone's phase.
 - Offset and gain loops on gated window sums of every channel, normalized to the group mean, with a gain
   that halves each time the loop count doubles (up to OG_RAMP halvings), 16 fraction bits per mode,
-  rounding to nearest and leakage; open-loop
+  rounding to nearest and leakage. Once a loop's gain is 2^-4 or less it runs one window late, so a window
+  that the next window's failure marks as the start of an input change is never taken. Open-loop
   acquisition per eq. (9) and (13) on a shared pipelined square root and divider, handed to the trims
   by automatic events; a normalized multi-lag tracker with ring solve, ring filter, halving gain with a
   floor, leakage and anti-windup, which keeps its statistics across tracking landings; tracking trim
@@ -88,10 +89,10 @@ The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `l
 `.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
 `make ci`.
 
-CI runs every line of `dv/tests.list`: every functional test, seeds 1, 10, 15 and 20 of the spur tests in each build and
-mode, and the few seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list`
-together with `dv/regress.list`, which holds the other 16 spur seeds per build and mode, the RMSE seeds 2 to 6 and the RMSE
-runs over 2^20 frames. It prints every SUMMARY line and a table of the runs that failed or are known, and fails on a failed
+CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of the small build and seeds 1, 2, 6, 10,
+12, 15 and 20 of the large build in each mode, and the few seeds listed of the other calibration tests. `make regress` runs
+the calibration runs of `dv/tests.list` together with `dv/regress.list`, which holds the other 13 large spur seeds per mode,
+the RMSE seeds 2 to 6 (2 to 30 at K = 32) and the RMSE runs over 2^20 frames. It prints every SUMMARY line and a table of the runs that failed or are known, and fails on a failed
 run that is not marked known. It is not part of CI.
 
 | Target | What it does |
@@ -107,7 +108,7 @@ run that is not marked known. It is not part of CI.
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
 | `format`, `format-check` | Verible formatting of `rtl/` and `dv/tb/`. |
 | `synth` | The stock OpenROAD flow's synthesis of each build (slang front end, RAM macros), hierarchical by default so that every lane module is mapped once, then OpenSTA on the assembled netlist at the slow corner, data pins only, with failing endpoints grouped by unit and an area table by unit. `TOP=<unit>` synthesizes one unit, `SYNTH_HIERARCHICAL=0` the flat netlist. Not part of CI. |
-| `synth-assembled-<build>` | Each unit of `tic_top` synthesized alone as `synth` with `TOP=<unit>` does (again where its netlist is older than the RTL), the top synthesized with the units as black boxes, then OpenSTA on the top with the unit netlists beside it at the slow corner, data pins only. `scripts/synth_report.py` prints the area of every unit, the build total, the worst and total negative slack and the failing endpoints by start and end unit, and fails on a missing section, an unparsed line or negative slack. Not part of CI. |
+| `synth-assembled-<build>` | Each unit of `tic_top` synthesized alone as `synth` with `TOP=<unit>` does (again where its netlist is older than a file that the unit reads, `scripts/unit_sources.py`), the top synthesized with the units as black boxes, then OpenSTA on the top with the unit netlists beside it at the slow corner, data pins only. `scripts/synth_report.py` prints the area of every unit, the build total, the worst and total negative slack and the failing endpoints by start and end unit, and fails on a missing section, an unparsed line or negative slack. Not part of CI. |
 | `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on the units of `PNR_UNITS` of the small build, and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
 | `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
 | `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
@@ -127,19 +128,32 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -77.9 dBc (small, single), -71.2 dBc (small, dual, seed 20), -81.5 dBc (large, single), -80.3 dBc (large, dual) | `make test` (54 runs) and the other 26 spur lines of `dv/regress.list` through `scripts/run_tests.sh` (cal_spurs_single, cal_spurs_dual) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0045 (K = 8), 0.0056 (K = 16), 0.0107 Ts (K = 32), 1.10 to 1.47 times the tracker theory; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0116 Ts (RMS over seeds 1 to 6) | `make test` (seed 1) and the RMSE lines of `dv/regress.list` through `scripts/run_tests.sh` (cal_rmse_single, cal_rmse_dual; known issue) |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -77.9 dBc (small, single, seed 10), -71.4 dBc (small, dual, seed 20), -81.5 dBc (large, single), -80.3 dBc (large, dual) | `make regress` (54 of the runs also in `make test`; cal_spurs_single, cal_spurs_dual) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0045 (K = 8), 0.0056 (K = 16), 0.0109 Ts (K = 32), 1.10 to 1.49 times the tracker theory, 0.0079 Ts at K = 32 over seeds 7 to 30 (1.08 times), because one spatial mode pair holds 61% of the error at K = 32; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0117 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
+| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 327,680 and 573,440 frames (K = 4, two groups), 475,136 (K = 8), 933,888 and 507,904 (K = 16) and 884,736 frames (K = 32); the block's own estimate does not hold it within 2^20 frames at any K (0.0040 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -76.4 to -83.3 dBc in every case, and -82.3 to -84.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
-| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; small single-input run -74.1 to -86.3 dBc after every corner; small dual-input run -69.5 dBc after the silence corner, large single-input run -69.1 to -69.7 dBc after the first three corners and large dual-input run -69.1 to -69.8 dBc after three corners (known issues) | `make test` (cal_corners_single, cal_corners_dual) |
-| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps | `make test` (track_learn_single, track_learn_dual) |
-| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00050 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, -80.9 dBc; lag 0.0009 to 0.0011 Ts at 8 and 0.0013 to 0.0015 Ts at 9, beyond the test's bound; not followed at the reset floor of 12 (known issue); every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh --one` with `+TRACK_FLOOR` |
+| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -74.2 to -86.1 dBc, small dual-input -70.4 to -85.0 dBc (clipping corner worst), large single-input -76.0 to -79.0 dBc, large dual-input -72.9 to -77.0 dBc | `make test` (cal_corners_single, cal_corners_dual) |
+| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps, and within 2^17 frames on Gaussian input no rule on the block's estimates moves every step toward its true step (doc/estimator.rst, Step information within 2^17 frames) | `make test` (track_learn_single, track_learn_dual), `dv/python/tic_learn_bound.py` on `make rmse-long RMSE_ARGS="+BUDGET +LEARN_LOG"` |
+| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00052 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, spurs after the ramp -81.0 to -83.9 dBc; 0.00128 to 0.00160 Ts left at 9 and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); TRACK_FLOOR 7 misses -70 dBc in two of the 80 spur runs, so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | small build assembled from its unit netlists: worst slack +390.8 ps, no failing and no unconstrained endpoint (tic_ctx mode copy to the tic_trim step registers); large build not assembled (tic_ctx large not finished), every large unit timed alone meets except tic_msd at -377.9 ps (known issue), tic_calseq +421.3 ps, tic_trim +82.9 ps | `make synth-assembled-small`, `make synth-large TOP=<unit>` (known issue for large) |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +341.9 ps (inside tic_calseq's tracker), large +196.9 ps (tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +82.9 ps and tic_qual +342.2 ps, large tic_msd +455.2 ps | `make synth-assembled-small`, `make synth-assembled-large` |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
+
+Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
+reset estimator and the tracker theory that of the reset tracker (`make theory`), the residual and the
+own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the last two columns the
+2^20-frame runs of seed 1 (`make regress`).
+
+| K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
+|---|---:|---:|---:|---:|---|---|
+| 4 | 0.0030 | 0.0038 | 0.0045 | 0.0092 | 327,680 and 573,440 | not within 2^20 |
+| 8 | 0.0032 | 0.0040 | 0.0045 | 0.0073 | 475,136 | not within 2^20 |
+| 16 | 0.0041 | 0.0051 | 0.0056 | 0.0077 | 933,888 and 507,904 | not within 2^20 |
+| 32 | 0.0058 | 0.0073 | 0.0109 (0.0079 over seeds 7 to 30) | 0.0117 (0.0104) | 884,736 | not within 2^20 |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. Neither whole build has finished synthesis, and of the layout only tic_out of the small
@@ -147,37 +161,33 @@ build has run.
 
 ## Area
 
-Unit figures of both builds, each unit synthesized alone with its lanes kept as one module
-(`make synth-small TOP=<unit>`, `make synth-large TOP=<unit>`, the unit runs of
-`make synth-assembled-<build>`), ASAP7 slow corner, before placement. tic_calseq of both builds and
-tic_trim of the large build were synthesized on the present RTL, every other unit on the RTL before the
-offset and gain loop, tracker start and window-sum changes, which touch tic_offgain, tic_msd and
-tic_trim by a few registers and one multiply stage per loop.
-Macros are RAM macros and register files. The sample path and the estimators dominate: tic_msd,
-tic_offgain and tic_fdcorr hold three quarters of the small build's area, because every lane keeps
-wide accumulators with a live and a committed copy, and every lane of the corrector has its own
-derivative FIRs and products. In the calibration plane the tracker (126,196 small and 169,636 large
-cells of tic_calseq) dominates. The large tic_msd comes from the flow's area mapping (known issue). A unit
-marked not finished had not finished synthesis when this table
-was written, so the totals leave it out.
+Every unit of both builds, each synthesized alone with its lanes kept as one module (the unit runs of
+`make synth-assembled-small` and `make synth-assembled-large`, which are `make synth-<build> TOP=<unit>`),
+ASAP7 slow corner, before placement, on the present RTL. Macros are RAM macros and register files. The
+run column gives each job's wall time and peak memory on this 8-core machine, with up to seven jobs and
+the simulations of other work running beside it, so a job alone takes less time.
 
-| Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Large cells | Large area (um^2) | Large flip-flops | Large macros |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|
-| tic_msd | 194,954 | 24,796 | 12,051 | 2 | 1,141,403 | 128,586 | 39,447 | 8 |
-| tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 365,695 | 47,611 | 22,408 | 0 |
-| tic_offgain | 123,987 | 15,877 | 9,519 | 0 | 357,429 | 45,364 | 27,601 | 0 |
-| tic_qual | 35,363 | 4,700 | 3,291 | 0 | 47,941 | 6,619 | 5,627 | 0 |
-| tic_calseq | 167,087 | 22,566 | 16,965 | 0 | 258,709 | 35,201 | 30,580 | 0 |
-| tic_trim | 30,302 | 3,769 | 2,247 | 0 | 140,766 | 16,510 | 8,603 | 0 |
-| tic_ctx | 23,772 | 3,120 | 3,485 | 0 | not finished | not finished | not finished | not finished |
-| tic_csr | 19,374 | 2,656 | 3,186 | 0 | 73,141 | 9,353 | 10,160 | 0 |
-| tic_ingest | 4,732 | 635 | 744 | 0 | 36,725 | 4,226 | 2,968 | 0 |
-| tic_out | 1,298 | 1,898 | 171 | 2 | 4,356 | 6,407 | 579 | 3 |
-| tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
-| total of the finished units | 692,894 | 91,987 | 57,317 | 4 | 2,426,170 | 299,878 | 147,975 | 11 |
+| Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Small run | Large cells | Large area (um^2) | Large flip-flops | Large macros | Large run |
+|---|---:|---:|---:|---:|---|---:|---:|---:|---:|---|
+| tic_msd | 195,320 | 24,818 | 12,106 | 2 | 39 min, 0.7 GB | 1,141,090 | 128,480 | 39,646 | 8 | 47 min, 3.9 GB |
+| tic_calseq | 167,179 | 22,564 | 16,965 | 0 | 72 min, 0.7 GB | 258,648 | 35,194 | 30,580 | 0 | 134 min, 1.0 GB |
+| tic_offgain | 138,941 | 17,726 | 10,818 | 0 | 7 min, 0.6 GB | 386,660 | 48,991 | 30,772 | 0 | 14 min, 1.4 GB |
+| tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 21 min, 0.5 GB | 365,695 | 47,611 | 22,408 | 0 | 21 min, 1.1 GB |
+| tic_qual | 35,363 | 4,700 | 3,291 | 0 | 64 min, 0.4 GB | 47,941 | 6,619 | 5,627 | 0 | 73 min, 0.4 GB |
+| tic_trim | 31,575 | 3,903 | 2,249 | 0 | 6 min, 0.4 GB | 140,766 | 16,510 | 8,603 | 0 | 33 min, 0.9 GB |
+| tic_ctx | 23,823 | 3,094 | 3,485 | 0 | 1 min, 0.3 GB | 81,565 | 10,840 | 13,567 | 0 | 6 min, 0.5 GB |
+| tic_csr | 19,374 | 2,656 | 3,186 | 0 | 7 min, 0.3 GB | 73,141 | 9,353 | 10,160 | 0 | 24 min, 0.5 GB |
+| tic_ingest | 4,732 | 635 | 744 | 0 | 2 min, 0.3 GB | 36,725 | 4,226 | 2,968 | 0 | 8 min, 0.4 GB |
+| tic_out | 1,298 | 1,898 | 171 | 2 | 2 min, 0.3 GB | 4,356 | 6,407 | 579 | 3 | 1 min, 0.3 GB |
+| tic_rst_sync | 5 | 1 | 2 | 0 | 1 min, 0.3 GB | 5 | 1 | 2 | 0 | 1 min, 0.3 GB |
+| total | 709,630 | 93,964 | 58,673 | 4 | | 2,536,592 | 314,232 | 164,912 | 11 | |
 
-The figures that this section gave before (tic_msd at 175,160 cells before its delay line moved into
-register files, and the six small units) were measured on older RTL and are replaced by the table.
+The sample path and the estimators dominate. tic_msd, tic_offgain, tic_fdcorr and tic_calseq hold 84% of
+the small build's cells, because every lane keeps wide accumulators with a live and a committed copy,
+every lane of the corrector has its own derivative FIRs and products, and the tracker of tic_calseq
+solves the ring. In the large build tic_msd alone holds 45% of the cells, mostly because a build that
+holds it is mapped with the flow's area script (known issue), which takes adders as ripple chains of
+small cells.
 
 The estimators take every slot 33 slots after the tap. The wide part of that delay (every lane's
 16-bit output for 29 slots) is a ring in 64 x 64 register files. Synthesized alone on older RTL, it
