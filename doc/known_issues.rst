@@ -10,18 +10,19 @@ Targets missed
 ==============
 
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4,
-  0.0045 Ts at K = 8, 0.0056 Ts at K = 16 and 0.0109 Ts at K = 32 (RMS over the groups of seeds 1 to 6,
-  ``make regress``), 1.18, 1.13, 1.10 and 1.49 times the tracker theory. The floor of the reset estimator is already 0.0030 to 0.0058 Ts and
-  the tracker theory 0.0038 to 0.0073 Ts. At K = 32 one spatial mode pair holds 61% of the tracker's
-  error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of sets), and seeds 1
-  to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0079 Ts, 1.08 times the theory, and
-  every mode pair agrees with the theory within 14% except the slowest, which is 11% above it (doc/estimator.rst,
-  Slowest modes at K = 32). With TRACK_FLOOR 12 every K holds 0.002 Ts after 2^20 frames.
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0045 Ts at K = 8, 0.0056 Ts at
+  K = 16 and 0.0109 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.13,
+  1.10 and 1.49 times the tracker theory. The floor of the reset estimator is already 0.0030 to
+  0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32 one spatial mode pair holds 61% of
+  the tracker's error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of
+  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0079 Ts, 1.08
+  times the theory (``make regress``), and every mode pair agrees with the theory within 14% except the
+  slowest, which is 11% above it (doc/estimator.rst, Slowest modes at K = 32). With TRACK_FLOOR 12
+  every K holds 0.002 Ts after 2^20 frames.
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
   0.0077 Ts at K = 16 and 0.0117 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
-  sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning waits for the tracker
-  gain floor (about 5 x 10^5 frames). No rule on the block's estimates does better within 2^17 frames
+  sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning
+  waits for the tracker gain floor (about 5 x 10^5 frames). No rule on the block's estimates does better within 2^17 frames
   at every K and moves every step toward its true step. The only estimate away from the final codes is
   the first acquisition pass, and its error (0.008 to 0.011 Ts) fixes a step only to about 18%. The
   best fixed rule reaches 1.28 and 1.17 times the residual at K = 4 and 8 with 47 of 78 steps nearer
@@ -40,7 +41,17 @@ Targets missed
 - ABC's speed script stops on an internal assertion in tic_msd_sums of the large build, so a large
   build that holds tic_msd is mapped with the flow's area script (``syn/config.mk``), and its timing is
   that of an area mapping.
-LAYOUT_ITEMS
+- Layout (``make pnr``, small build): tic_out meets at both corners. tic_ingest (4,732 cells) routed
+  with 0 DRC violations and +1146.5 ps of setup slack (WC), but one endpoint misses hold at BC by
+  0.2 ps with the reset hold margin of 20 ps. A second run with ``HOLD_SLACK_MARGIN=40`` stopped in
+  clock tree synthesis, where the flow's hold repair reached its buffer limit after 1,157 hold
+  buffers, so -0.2 ps at BC is the best figure. tic_ctx (about 23,800 cells, laid out from its RTL
+  before the working sets were split per lane and before the generation hand-over, with a fixed die of
+  125 um for its 4,740 pins) passed placement, clock tree synthesis and global routing and was in its
+  second detailed routing pass (7,873 violations, 10.6 GB) when this list was written, so its slack,
+  DRC and power figures are not in. The tops are not laid out: their units add up to 709,630 cells in
+  the small build, and detailed routing of tic_ctx alone took 10 GB, so neither top fits this machine
+  whole.
 
 Checks not yet in CI
 ====================

@@ -16,8 +16,9 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Hold is repaired at both corners with a 20 ps margin, so that detailed routing does not reopen it.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired at both corners with a margin (20 ps unless HOLD_SLACK_MARGIN is given), so that
+# detailed routing does not reopen it.
+export HOLD_SLACK_MARGIN ?= 20
 export TNS_END_PERCENT = 100
 
 # REPORTS

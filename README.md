@@ -139,6 +139,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +341.9 ps (inside tic_calseq's tracker), large +196.9 ps (tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +82.9 ps and tic_qual +342.2 ps, large tic_msd +455.2 ps | `make synth-assembled-small`, `make synth-assembled-large` |
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
+| Layout of tic_ingest and tic_ctx (small build), WC and BC corners | no negative slack, no DRC violation | tic_ingest routed with 0 DRC violations, setup +1146.5 ps (WC) and +1476.2 ps (BC), hold +32 ps (WC) and -0.2 ps at one BC endpoint (missed, known issue), 759 um^2 at 48.5% utilization, 0.69 mW (WC); tic_ctx not finished (in detailed routing at 10.6 GB, known issue) | `make pnr PNR_UNITS=tic_ingest`, `make pnr PNR_UNITS=tic_ctx` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
@@ -156,8 +157,9 @@ own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the las
 | 32 | 0.0058 | 0.0073 | 0.0109 (0.0079 over seeds 7 to 30) | 0.0117 (0.0104) | 884,736 | not within 2^20 |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
-specification. Neither whole build has finished synthesis, and of the layout only tic_out of the small
-build has run.
+specification. Both builds are timed whole before placement, from their unit netlists. Of the layout,
+tic_out of the small build meets, tic_ingest misses hold by 0.2 ps at one endpoint and tic_ctx has not
+finished.
 
 ## Area
 
