@@ -141,7 +141,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
 | Layout of tic_ingest and tic_ctx (small build), WC and BC corners | no negative slack, no DRC violation | tic_ingest routed with 0 DRC violations, setup +1146.5 ps (WC) and +1476.2 ps (BC), hold +32 ps (WC) and -0.2 ps at one BC endpoint (missed, known issue), 759 um^2 at 48.5% utilization, 0.69 mW (WC); tic_ctx not finished (in detailed routing at 10.6 GB, known issue) | `make pnr PNR_UNITS=tic_ingest`, `make pnr PNR_UNITS=tic_ctx` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
-| RTL line and branch coverage | 90% | 99.6% of lines, 98.9% of branches, every testbench cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% of lines, 98.5% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
