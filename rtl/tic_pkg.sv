@@ -639,6 +639,11 @@ package tic_pkg;
   } capture_read_t;
 
   // HELPERS
+  // Group of a logical lane in a mode
+  function automatic logic lane_group(input mode_e mode, input int unsigned lane);
+    return mode == MODE_DUAL && lane >= HALF_LANES;
+  endfunction
+
   // e = d^2 / 2 rounded half up to 2^-26
   function automatic esq_t skew_square(input skew_t skew);
     logic signed [2*SKEW_W-1:0] square;
