@@ -7,6 +7,7 @@ module tic_msd_acc
   import tic_pkg::*;
 #(
     parameter  bit          SIGNED = 1'b0,                        // arithmetic shift, for A
+    parameter  bit          HELD   = 1'b1,                        // keep the state across a clear
     localparam int unsigned SHIFTS = BETA_K_MAX - BETA_K_MIN + 1
 ) (
     input  logic              clk_i,
@@ -17,7 +18,7 @@ module tic_msd_acc
     input  logic              clear_i,     // clear, then add
     input  logic              commit_i,    // add, then commit
     input  logic              restore_i,   // restore, the slot is dropped
-    output acc_t              held_o,      // as the last decision left it
+    output acc_t              held_o,      // as the last decision left it, zero without HELD
     output acc_t              committed_o  // zero from a clear to the next commit
 );
 
@@ -98,10 +99,11 @@ module tic_msd_acc
   assign high_add = compound_add(sum[ACC_W-1:LOW_W], carry[ACC_W-2:LOW_W-1]);
 
   // LIVE AND COMMITTED STATE
-  // A clear leaves the committed register as it was and only marks it, so the solver and the
-  // tracker still read the state of the decision before it. A commit resolves the live state into
-  // the committed register one cycle after the decision, and the outputs take the live state in
-  // that cycle, so the commit is seen at the decision edge.
+  // With HELD, a clear leaves the committed register as it was and only marks it, so the solver and
+  // the tracker still read the state of the decision before it. Without HELD, the clear zeroes the
+  // register and the mark stays at zero. A commit resolves the live state into the committed
+  // register one cycle after the decision, and the outputs take the live state in that cycle, so
+  // the commit is seen at the decision edge.
   acc_t committed_q;
   logic cleared_q;  // committed_q is stale and reads as zero
   logic pending_q;  // committed_q takes the live state at the next edge
@@ -118,7 +120,9 @@ module tic_msd_acc
       pending_q       <= 1'b0;
     end else begin
       pending_q <= commit_i;
-      if (pending_q) begin
+      if (clear_i && !HELD) begin
+        committed_q <= '0;
+      end else if (pending_q) begin
         committed_q <= live;
       end
 
@@ -126,7 +130,7 @@ module tic_msd_acc
         live_low_q   <= add_i ? term_i[LOW_W-1:0] : '0;
         live_high_q  <= add_i ? term_i[ACC_W-1:LOW_W] : '0;
         live_carry_q <= 1'b0;
-        cleared_q    <= 1'b1;
+        cleared_q    <= HELD;
       end else if (restore_i) begin
         live_low_q   <= cleared_q ? '0 : committed_q[LOW_W-1:0];
         live_high_q  <= cleared_q ? '0 : committed_q[ACC_W-1:LOW_W];
@@ -146,7 +150,7 @@ module tic_msd_acc
   end
 
   assign held        = pending_q ? live : committed_q;
-  assign held_o      = held;
+  assign held_o      = HELD ? held : '0;
   assign committed_o = cleared_q ? '0 : held;
 
   logic unused_low_add;
@@ -170,10 +174,10 @@ module tic_msd_acc
   end
 
   // Resolved shadow
-  // A plain 48-bit copy of both states, updated as the specification states, which the split
-  // state must match in every cycle.
+  // A plain 48-bit copy of both states, which the split state must match in every cycle
   acc_t shadow_live_q;
   acc_t shadow_committed_q;
+  logic shadow_cleared_q;
   acc_t shadow_shifted;
   acc_t shadow_next;
 
@@ -194,16 +198,19 @@ module tic_msd_acc
     if (!rst_ni) begin
       shadow_live_q      <= '0;
       shadow_committed_q <= '0;
+      shadow_cleared_q   <= 1'b0;
     end else if (clear_i) begin
-      shadow_live_q <= add_i ? term_i : '0;
+      shadow_live_q    <= add_i ? term_i : '0;
+      shadow_cleared_q <= 1'b1;
     end else if (restore_i) begin
-      shadow_live_q <= cleared_q ? '0 : shadow_committed_q;
+      shadow_live_q <= shadow_cleared_q ? '0 : shadow_committed_q;
     end else begin
       if (add_i) begin
         shadow_live_q <= shadow_next;
       end
       if (commit_i) begin
         shadow_committed_q <= add_i ? shadow_next : shadow_live_q;
+        shadow_cleared_q   <= 1'b0;
       end
     end
   end
@@ -213,7 +220,9 @@ module tic_msd_acc
   `TIC_MSD_ACC_ASSERT(a_no_wrap, !(add_i && !clear_i && !restore_i) || in_range)
   `TIC_MSD_ACC_ASSERT(a_no_decision_pending, pending_q |-> !commit_i && !restore_i)
   `TIC_MSD_ACC_ASSERT(a_live_resolved, live == shadow_live_q)
-  `TIC_MSD_ACC_ASSERT(a_held_resolved, held_o == shadow_committed_q)
+  `TIC_MSD_ACC_ASSERT(a_held_resolved, held_o == (HELD ? shadow_committed_q : '0))
+  `TIC_MSD_ACC_ASSERT(a_committed_resolved,
+                      committed_o == (shadow_cleared_q ? '0 : shadow_committed_q))
   `TIC_MSD_ACC_ASSERT(a_clear_reads_zero, clear_i |=> committed_o == '0)
   `TIC_MSD_ACC_ASSERT(a_clear_keeps_held, clear_i |=> $stable(held_o))
   `TIC_MSD_ACC_ASSERT(a_commit_copies, commit_i |=> committed_o == live)

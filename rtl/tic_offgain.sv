@@ -17,6 +17,11 @@ module tic_offgain
     output og_result_t                  result_o
 );
 
+`ifndef SYNTHESIS
+  `define TIC_OFFGAIN_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   // Evaluated for localparams only
   // verilator coverage_off
   // Lanes of frames n-1 and n+1 that a derivative tap of some mode reaches
@@ -46,7 +51,8 @@ module tic_offgain
   frame_meta_t                   window_meta_q;
   logic        [      LANES-1:0] window_clip_q;
   adc_t        [      LANES-1:0] window_sample_q;
-  frame_meta_t                   prev_meta_q;
+  logic                          prev_valid_q;
+  mode_e                         prev_mode_q;
   offset_t     [      LANES-1:0] offset_q;
   gain_t       [      LANES-1:0] gain_q;
   logic                          disc;
@@ -61,11 +67,13 @@ module tic_offgain
     if (!rst_ni) begin
       window_meta_q <= '0;
       window_clip_q <= '0;
-      prev_meta_q   <= '0;
+      prev_valid_q  <= 1'b0;
+      prev_mode_q   <= MODE_SINGLE;
     end else begin
       window_meta_q <= frame_i.meta;
       window_clip_q <= frame_i.clip;
-      prev_meta_q   <= window_meta_q;
+      prev_valid_q  <= window_meta_q.valid;
+      prev_mode_q   <= window_meta_q.ctrl.mode;
     end
   end
 
@@ -83,12 +91,8 @@ module tic_offgain
 
   // DISCONTINUITY
   assign disc = window_meta_q.valid &&
-      (!prev_meta_q.valid || !frame_i.meta.valid ||
-       prev_meta_q.ctrl.mode != window_meta_q.ctrl.mode ||
+      (!prev_valid_q || !frame_i.meta.valid || prev_mode_q != window_meta_q.ctrl.mode ||
        frame_i.meta.ctrl.mode != window_meta_q.ctrl.mode || window_meta_q.ctrl.unsettled);
-
-  logic unused_prev_sync;
-  assign unused_prev_sync = prev_meta_q.sync;
 
   // SIDE BAND
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,8 +173,7 @@ module tic_offgain
       .decision_i(decision_i),
       .held_o    (held_sums),
       .prev_o    (prev_sums),
-      .taken_o   (taken_o),
-      .power_o   (window_power_o)
+      .taken_o   (taken_o)
   );
 
   tic_og_defer u_defer (
@@ -202,6 +205,10 @@ module tic_offgain
   assign frame_o.cur  = cur_corr;
   assign frame_o.next = next_corr;
 
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_window_power
+    assign window_power_o[lane] = acc_t'(held_sums.power[lane]);
+  end
+
   logic [BANKS-1:0][LANES-1:0] unused_bank;
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_unused_bank
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_bank_lane
@@ -211,11 +218,6 @@ module tic_offgain
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  default clocking @(posedge clk_i);
-  endclocking
-
-  default disable iff (!rst_ni);
-
   // Checks that look back over the pipeline start once it has run out of reset.
   logic [OFFGAIN_LAT-1:0] live_q;
   logic live;
@@ -230,23 +232,15 @@ module tic_offgain
 
   assign live = live_q[OFFGAIN_LAT-1];
 
-  a_meta_known :
-  assert property (!$isunknown(frame_i.meta));
+  `TIC_OFFGAIN_ASSERT(a_meta_known, !$isunknown(frame_i.meta))
+  `TIC_OFFGAIN_ASSERT(a_invalid_frame_zero,
+                      !frame_i.meta.valid |-> frame_i.sample == '0 && frame_i.clip == '0)
+  `TIC_OFFGAIN_ASSERT(a_disc_groups_equal, frame_o.disc == '0 || frame_o.disc == '1)
+  `TIC_OFFGAIN_ASSERT(a_disc_valid_only, !frame_o.meta.valid |-> frame_o.disc == '0)
+  `TIC_OFFGAIN_ASSERT(a_meta_latency, live |-> frame_o.meta == $past(frame_i.meta, OFFGAIN_LAT))
+  `TIC_OFFGAIN_ASSERT(a_clip_latency, live |-> frame_o.clip == $past(frame_i.clip, OFFGAIN_LAT))
 
-  a_invalid_frame_zero :
-  assert property (!frame_i.meta.valid |-> frame_i.sample == '0 && frame_i.clip == '0);
-
-  a_disc_groups_equal :
-  assert property (frame_o.disc == '0 || frame_o.disc == '1);
-
-  a_disc_valid_only :
-  assert property (!frame_o.meta.valid |-> frame_o.disc == '0);
-
-  a_meta_latency :
-  assert property (live |-> frame_o.meta == $past(frame_i.meta, OFFGAIN_LAT));
-
-  a_clip_latency :
-  assert property (live |-> frame_o.clip == $past(frame_i.clip, OFFGAIN_LAT));
+  `undef TIC_OFFGAIN_ASSERT
 `endif
 
 endmodule

@@ -10,6 +10,11 @@ module tic_offgain_lane
     output corr_t   corr_o
 );
 
+`ifndef SYNTHESIS
+  `define TIC_OFFGAIN_LANE_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   localparam int unsigned ROUND_BIT = GAIN_FRAC - 1;
   localparam int unsigned SCALED_W = GAIN_PROD_W - GAIN_FRAC;
   localparam int unsigned SUM_W = CORR_W + 1;
@@ -55,8 +60,9 @@ module tic_offgain_lane
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Every offset and gain in range keeps y inside 18 bits.
-  a_corr_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) y[CORR_W] == y[CORR_W-1]);
+  `TIC_OFFGAIN_LANE_ASSERT(a_corr_in_range, y[CORR_W] == y[CORR_W-1])
+
+  `undef TIC_OFFGAIN_LANE_ASSERT
 `endif
 
 endmodule

@@ -20,11 +20,6 @@ module tic_og_defer
 
   localparam og_shift_t LATE_SHIFT = og_shift_t'(4);  // loop gains of 2^-4 and below
 
-  // Group of a logical lane in a mode
-  function automatic logic lane_group(input mode_e mode, input int unsigned lane);
-    return mode == MODE_DUAL && lane >= HALF_LANES;
-  endfunction
-
   // WAITING WINDOWS
   // A window waits when its loops ran late and did not take it. It is taken at the next decision's
   // run only if that window also ran, and a restart in between drops it.
@@ -109,6 +104,7 @@ module tic_og_defer
   `TIC_OG_DEFER_ASSERT(a_run_not_at_decision, !(run_i.run && decide_i))
   `TIC_OG_DEFER_ASSERT(a_run_after_decision, run_i.run |-> $past(decide_i))
   `TIC_OG_DEFER_ASSERT(a_known, !$isunknown({held_waits_q, previous_waits_q, restart_seen_q}))
+  `TIC_OG_DEFER_ASSERT(a_restart_drops, decide_i && restart_seen_q |=> previous_waits_q == '0)
 
   `undef TIC_OG_DEFER_ASSERT
 `endif

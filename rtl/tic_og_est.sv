@@ -53,9 +53,7 @@ module tic_og_est
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic group;
-      group = terms_i.mode == MODE_DUAL && lane >= HALF_LANES;
-      update[lane] = terms_i.update && terms_i.eligible[group];
+      update[lane] = terms_i.update && terms_i.eligible[lane_group(terms_i.mode, lane)];
       power_rounded[lane] = POWER_ROUNDED_W'(terms_i.zz[lane]) + POWER_ROUNDED_W'(round);
       mean_rounded[lane] = MEAN_ROUNDED_W'(terms_i.z[lane]) + MEAN_ROUNDED_W'(round);
     end
@@ -118,20 +116,19 @@ module tic_og_est
   // ends on this slot follows the update.
   acc_t [LANES-1:0] power_committed;
   acc_t [LANES-1:0] mean_committed;
-  acc_t [LANES-1:0] power_held;
-  acc_t [LANES-1:0] mean_held;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
     logic group;
     logic commit;
     logic restore;
 
-    assign group   = mode_q == MODE_DUAL && lane >= HALF_LANES;
+    assign group   = lane_group(mode_q, lane);
     assign commit  = decision_i.decide && decision_i.pass[group];
     assign restore = decision_i.decide && !decision_i.pass[group];
 
     tic_msd_acc #(
-        .SIGNED(1'b0)
+        .SIGNED(1'b0),
+        .HELD  (1'b0)
     ) u_power (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -141,12 +138,15 @@ module tic_og_est
         .clear_i    (restart_q),
         .commit_i   (commit),
         .restore_i  (restore),
-        .held_o     (power_held[lane]),
+        // verilator lint_off PINCONNECTEMPTY // no held copy without HELD
+        .held_o     (),
+        // verilator lint_on PINCONNECTEMPTY
         .committed_o(power_committed[lane])
     );
 
     tic_msd_acc #(
-        .SIGNED(1'b1)
+        .SIGNED(1'b1),
+        .HELD  (1'b0)
     ) u_mean (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -156,17 +156,15 @@ module tic_og_est
         .clear_i    (restart_q),
         .commit_i   (commit),
         .restore_i  (restore),
-        .held_o     (mean_held[lane]),
+        // verilator lint_off PINCONNECTEMPTY // no held copy without HELD
+        .held_o     (),
+        // verilator lint_on PINCONNECTEMPTY
         .committed_o(mean_committed[lane])
     );
 
     assign snapshot_o.power[lane] = power_committed[lane];
     assign snapshot_o.mean[lane]  = acc_signed_t'(mean_committed[lane]);
   end
-
-  // Nothing reads the state as the last decision left it, so synthesis drops its multiplexers.
-  logic unused_held;
-  assign unused_held = ^{power_held, mean_held};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

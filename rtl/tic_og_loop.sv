@@ -54,12 +54,12 @@ module tic_og_loop
   localparam int unsigned SUM2_LOW_W = SUM2_W / 2;
   localparam int unsigned SCALED1_W = M1_W + LANE_W;
   localparam int unsigned SCALED2_W = M2_W + LANE_W;
-  localparam int unsigned SUM_O_W = OFFSET_W + LANE_W;
-  localparam int unsigned SUM_G_W = GAIN_W + LANE_W;
+  localparam int unsigned SUM_OFFSET_W = OFFSET_W + LANE_W;
+  localparam int unsigned SUM_GAIN_W = GAIN_W + LANE_W;
   localparam int unsigned LEAK_LOG2 = ACC_FRAC - 4;  // leakage of 2^-4 of the group mean
   localparam int unsigned LEAK_SHIFT_MAX = LEAK_LOG2 - (LANE_W - 1);
-  localparam int unsigned LEAK_O_W = SUM_O_W + LEAK_SHIFT_MAX;
-  localparam int unsigned LEAK_G_W = SUM_G_W + LEAK_SHIFT_MAX;
+  localparam int unsigned LEAK_OFFSET_W = SUM_OFFSET_W + LEAK_SHIFT_MAX;
+  localparam int unsigned LEAK_GAIN_W = SUM_GAIN_W + LEAK_SHIFT_MAX;
   localparam int unsigned LEAD_W = $clog2(M2_W);
   localparam int unsigned NORM_W = 7;  // h + 33
   localparam int unsigned GAIN_LIMIT_BASE = 6;  // keeps q(c) within +-2^27, a gain step of 2^-7
@@ -67,19 +67,19 @@ module tic_og_loop
   localparam int unsigned F_W = M2_W + 1;
   localparam int unsigned F_LOW_W = WIN_POWER_LOW_W;
   localparam int unsigned GAIN_NORM = ACC_FRAC + GAIN_FRAC - 1;  // 33
-  localparam int unsigned EP_W = E_W + OG_SCALE_W;  // e ro
-  localparam int unsigned FP_W = F_W + OG_SCALE_W;  // f rg
-  localparam int unsigned Q_W = FP_W + GAIN_NORM;
+  localparam int unsigned MEAN_PROD_W = E_W + OG_SCALE_W;  // e ro
+  localparam int unsigned POWER_PROD_W = F_W + OG_SCALE_W;  // f rg
+  localparam int unsigned Q_W = POWER_PROD_W + GAIN_NORM;
   localparam int unsigned Q_SAT_W = GAIN_NORM + 2;
-  localparam int unsigned R_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
-  localparam int unsigned R_LOW_W = R_W / 2;
-  localparam int unsigned RC_W = GAIN_NORM + 1;  // -dg(c) clamped to +-2^32
+  localparam int unsigned GAIN_NEG_W = Q_SAT_W + 1;  // q + leakage, that is -dg(c)
+  localparam int unsigned GAIN_NEG_LOW_W = GAIN_NEG_W / 2;
+  localparam int unsigned GAIN_CLAMP_W = GAIN_NORM + 1;  // -dg(c) clamped to +-2^32
   localparam int unsigned SPLIT_W = OG_FRAC_W;  // low half of X(c) and Y(c)
-  localparam int unsigned BASE_O_W = OFFSET_W + OG_FRAC_W;
-  localparam int unsigned BL_W = BASE_O_W + 1;
-  localparam int unsigned TO_W = E_W + 1;
-  localparam int unsigned BASE_G_W = GAIN_W + OG_FRAC_W;
-  localparam int unsigned TG_W = RC_W + 1;
+  localparam int unsigned BASE_OFFSET_W = OFFSET_W + OG_FRAC_W;
+  localparam int unsigned BASE_LEAK_W = BASE_OFFSET_W + 1;
+  localparam int unsigned OFFSET_SUM_W = E_W + 1;
+  localparam int unsigned BASE_GAIN_W = GAIN_W + OG_FRAC_W;
+  localparam int unsigned GAIN_SUM_W = GAIN_CLAMP_W + 1;
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [UP_W-1:0] up_t;
@@ -89,16 +89,16 @@ module tic_og_loop
   typedef logic signed [SUM1_W-SUM1_LOW_W-1:0] sum1_high_t;
   typedef logic signed [SCALED1_W-1:0] scaled1_t;
   typedef logic signed [SUM1_W+SCALE_MAX-1:0] scaled1_wide_t;
-  typedef logic signed [SUM_O_W-1:0] sum_offset_t;
-  typedef logic signed [SUM_G_W-1:0] sum_gain_t;
-  typedef logic signed [LEAK_O_W-1:0] leak_offset_t;
-  typedef logic signed [LEAK_G_W-1:0] leak_gain_t;
-  typedef logic signed [BASE_O_W-1:0] base_offset_t;
-  typedef logic signed [BASE_G_W-1:0] base_gain_t;
-  typedef logic signed [TO_W-1:0] offset_sum_t;
-  typedef logic signed [TG_W-1:0] gain_sum_t;
-  typedef logic signed [R_W-1:0] r_t;
-  typedef logic signed [RC_W-1:0] rc_t;
+  typedef logic signed [SUM_OFFSET_W-1:0] sum_offset_t;
+  typedef logic signed [SUM_GAIN_W-1:0] sum_gain_t;
+  typedef logic signed [LEAK_OFFSET_W-1:0] leak_offset_t;
+  typedef logic signed [LEAK_GAIN_W-1:0] leak_gain_t;
+  typedef logic signed [BASE_OFFSET_W-1:0] base_offset_t;
+  typedef logic signed [BASE_GAIN_W-1:0] base_gain_t;
+  typedef logic signed [OFFSET_SUM_W-1:0] offset_sum_t;
+  typedef logic signed [GAIN_SUM_W-1:0] gain_sum_t;
+  typedef logic signed [GAIN_NEG_W-1:0] gain_neg_t;
+  typedef logic signed [GAIN_CLAMP_W-1:0] gain_clamp_t;
   typedef logic signed [Q_SAT_W-1:0] q_sat_t;
 
   // X(c) and Y(c) are kept as X + 2^15 and Y + 2^15, so the rounded value is the upper part and
@@ -113,8 +113,8 @@ module tic_og_loop
       -(gain_sum_t'(1) <<< (GAIN_W - 1 + OG_FRAC_W)) + gain_sum_t'(1 << (OG_FRAC_W - 1));
   localparam q_sat_t Q_SAT_MAX = {1'b0, {(Q_SAT_W - 1) {1'b1}}};
   localparam q_sat_t Q_SAT_MIN = {1'b1, {(Q_SAT_W - 1) {1'b0}}};
-  localparam rc_t RC_MAX = rc_t'(1) <<< (GAIN_NORM - 1);
-  localparam rc_t RC_MIN = -RC_MAX;
+  localparam gain_clamp_t GAIN_CLAMP_MAX = gain_clamp_t'(1) <<< (GAIN_NORM - 1);
+  localparam gain_clamp_t GAIN_CLAMP_MIN = -GAIN_CLAMP_MAX;
 
   // CONTROL
   logic                   busy_q;
@@ -201,18 +201,16 @@ module tic_og_loop
   end
 
   // LANE SELECT
-  // Both passes read the held sums and the sampled values through one multiplexer. The held sums
-  // come with their carries resolved.
-  logic signed  [ WIN_MEAN_W-1:0]             pick_mean_q;  // W1(c)
-  logic         [WIN_POWER_W-1:0]             pick_power_q;  // W2(c)
-  logic         [      LANES-1:0]             unused_carry;
-  base_offset_t                               pick_base_offset_q;
-  base_gain_t                                 pick_base_gain_q;
-  logic                                       pick_sum_q;
-  logic         [LANE_STAGES-1:0]             stage_valid_q;
-  logic         [LANE_STAGES-1:0]             stage_group_q;
-  logic         [LANE_STAGES-1:0][LANE_W-1:0] stage_index_q;
-  logic                                       issue_group;
+  // Both passes read the held sums and the sampled values through one multiplexer.
+  win_mean_sum_t                                pick_mean_q;  // W1(c)
+  win_power_sum_t                               pick_power_q;  // W2(c)
+  base_offset_t                                 pick_base_offset_q;
+  base_gain_t                                   pick_base_gain_q;
+  logic                                         pick_sum_q;
+  logic           [LANE_STAGES-1:0]             stage_valid_q;
+  logic           [LANE_STAGES-1:0]             stage_group_q;
+  logic           [LANE_STAGES-1:0][LANE_W-1:0] stage_index_q;
+  logic                                         issue_group;
 
   assign issue_group = dual_q && lane_index[LANE_W-1];
 
@@ -226,13 +224,9 @@ module tic_og_loop
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_carry
-    assign unused_carry[lane] = sums_i.mean[lane].carry ^ sums_i.power[lane].carry;
-  end
-
   always_ff @(posedge clk_i) begin
-    pick_mean_q <= {sums_i.mean[lane_index].high, sums_i.mean[lane_index].low};
-    pick_power_q <= {sums_i.power[lane_index].high, sums_i.power[lane_index].low};
+    pick_mean_q <= sums_i.mean[lane_index];
+    pick_power_q <= sums_i.power[lane_index];
     stage_group_q <= {stage_group_q[LANE_STAGES-2:0], issue_group};
     stage_index_q <= {stage_index_q[LANE_STAGES-2:0], lane_index};
 
@@ -302,11 +296,11 @@ module tic_og_loop
     end
     if (pick_sum_q) begin
       sum_offset_q[stage_group_q[ST_PICK]] <= sum_offset_q[stage_group_q[ST_PICK]] +
-          SUM_O_W'($signed(
-          pick_base_offset_q[BASE_O_W-1:OG_FRAC_W]
+          SUM_OFFSET_W'($signed(
+          pick_base_offset_q[BASE_OFFSET_W-1:OG_FRAC_W]
       ));
-      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] + SUM_G_W'($signed(
-          pick_base_gain_q[BASE_G_W-1:OG_FRAC_W]
+      sum_gain_q[stage_group_q[ST_PICK]] <= sum_gain_q[stage_group_q[ST_PICK]] + SUM_GAIN_W'($signed(
+          pick_base_gain_q[BASE_GAIN_W-1:OG_FRAC_W]
       ));
     end
   end
@@ -395,50 +389,50 @@ module tic_og_loop
   end
 
   // LANE UPDATES
-  m1_t                                 mean_scaled_q;  // M1(c)
-  m2_t                                 power_scaled_q;  // M2(c)
-  logic signed  [             E_W-1:0] mean_dev_q;  // e(c)
-  logic         [           F_LOW_W:0] power_dev_low_q;
-  logic         [    M2_W-F_LOW_W-1:0] power_high_q;
-  logic         [    M2_W-F_LOW_W-1:0] power_avg_high_q;
-  logic signed  [            BL_W-1:0] base_leak_q;  // o 2^16 + fo + 2^15 - leakage
-  logic signed  [            EP_W-1:0] mean_dev_prod_q;
-  logic signed  [             E_W-1:0] mean_dev_shifted_q;
-  logic signed  [             F_W-1:0] power_dev_q;  // f(c)
-  logic signed  [            FP_W-1:0] power_dev_prod_q;
-  logic signed  [            BL_W-1:0] base_leak_mid_q;
-  logic signed  [            BL_W-1:0] base_leak_delay_q;
-  logic signed  [             Q_W-1:0] power_dev_scaled_q;  // q(c)
-  logic         [           SPLIT_W:0] offset_low_q;
-  logic signed  [    BL_W-SPLIT_W-1:0] offset_base_high_q;
-  logic signed  [     E_W-SPLIT_W-1:0] offset_dev_high_q;
-  q_sat_t                              power_dev_sat_q;
-  offset_sum_t                         offset_sum_q;  // X(c) + 2^15
-  logic         [           R_LOW_W:0] leak_low_q;
-  logic signed  [ Q_SAT_W-R_LOW_W-1:0] leak_q_high_q;
-  logic signed  [LEAK_G_W-R_LOW_W-1:0] leak_g_high_q;
-  r_t                                  gain_neg_q;  // -dg(c)
-  rc_t                                 gain_neg_clamp_q;
-  logic         [           SPLIT_W:0] gain_low_q;
-  logic signed  [BASE_G_W-SPLIT_W-1:0] gain_base_high_q;
-  logic signed  [    RC_W-SPLIT_W-1:0] gain_neg_high_q;
-  gain_sum_t                           gain_sum_q;  // Y(c) + 2^15
-  logic         [ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
-  base_offset_t                        base_offset_q;
-  base_gain_t   [   ST_CLAMP:ST_SCALE] base_gain_q;
-  logic signed  [             E_W-1:0] mean_dev_shifted;
-  logic signed  [    M1_W+SCALE_MAX:0] mean_scaled_wide;
-  logic         [  M2_W+SCALE_MAX-1:0] power_scaled_wide;
-  logic         [      M2_W-F_LOW_W:0] power_dev_high;
-  logic signed  [             Q_W-1:0] power_dev_scaled;
-  logic signed  [    TO_W-SPLIT_W-1:0] offset_high;
-  logic signed  [     R_W-R_LOW_W-1:0] leak_high;
-  logic signed  [    TG_W-SPLIT_W-1:0] gain_high;
-  logic                                power_dev_fits;
-  offset_sum_t                         offset_clamped;
-  gain_sum_t                           gain_clamped;
-  rc_t                                 gain_neg_clamp;
-  up_t                                 lane_up;
+  m1_t                                           mean_scaled_q;  // M1(c)
+  m2_t                                           power_scaled_q;  // M2(c)
+  logic signed  [                       E_W-1:0] mean_dev_q;  // e(c)
+  logic         [                     F_LOW_W:0] power_dev_low_q;
+  logic         [              M2_W-F_LOW_W-1:0] power_high_q;
+  logic         [              M2_W-F_LOW_W-1:0] power_avg_high_q;
+  logic signed  [               BASE_LEAK_W-1:0] base_leak_q;  // o 2^16 + fo + 2^15 - leakage
+  logic signed  [               MEAN_PROD_W-1:0] mean_dev_prod_q;
+  logic signed  [                       E_W-1:0] mean_dev_shifted_q;
+  logic signed  [                       F_W-1:0] power_dev_q;  // f(c)
+  logic signed  [              POWER_PROD_W-1:0] power_dev_prod_q;
+  logic signed  [               BASE_LEAK_W-1:0] base_leak_mid_q;
+  logic signed  [               BASE_LEAK_W-1:0] base_leak_delay_q;
+  logic signed  [                       Q_W-1:0] power_dev_scaled_q;  // q(c)
+  logic         [                     SPLIT_W:0] offset_low_q;
+  logic signed  [       BASE_LEAK_W-SPLIT_W-1:0] offset_base_high_q;
+  logic signed  [               E_W-SPLIT_W-1:0] offset_dev_high_q;
+  q_sat_t                                        power_dev_sat_q;
+  offset_sum_t                                   offset_sum_q;  // X(c) + 2^15
+  logic         [              GAIN_NEG_LOW_W:0] leak_low_q;
+  logic signed  [    Q_SAT_W-GAIN_NEG_LOW_W-1:0] leak_q_high_q;
+  logic signed  [LEAK_GAIN_W-GAIN_NEG_LOW_W-1:0] leak_g_high_q;
+  gain_neg_t                                     gain_neg_q;  // -dg(c)
+  gain_clamp_t                                   gain_neg_clamp_q;
+  logic         [                     SPLIT_W:0] gain_low_q;
+  logic signed  [       BASE_GAIN_W-SPLIT_W-1:0] gain_base_high_q;
+  logic signed  [      GAIN_CLAMP_W-SPLIT_W-1:0] gain_neg_high_q;
+  gain_sum_t                                     gain_sum_q;  // Y(c) + 2^15
+  logic         [          ST_GAIN_SUM:ST_CLAMP] keep_q;  // Pm is zero, the gain is left as it is
+  base_offset_t                                  base_offset_q;
+  base_gain_t   [             ST_CLAMP:ST_SCALE] base_gain_q;
+  logic signed  [                       E_W-1:0] mean_dev_shifted;
+  logic signed  [              M1_W+SCALE_MAX:0] mean_scaled_wide;
+  logic         [            M2_W+SCALE_MAX-1:0] power_scaled_wide;
+  logic         [                M2_W-F_LOW_W:0] power_dev_high;
+  logic signed  [                       Q_W-1:0] power_dev_scaled;
+  logic signed  [      OFFSET_SUM_W-SPLIT_W-1:0] offset_high;
+  logic signed  [ GAIN_NEG_W-GAIN_NEG_LOW_W-1:0] leak_high;
+  logic signed  [        GAIN_SUM_W-SPLIT_W-1:0] gain_high;
+  logic                                          power_dev_fits;
+  offset_sum_t                                   offset_clamped;
+  gain_sum_t                                     gain_clamped;
+  gain_clamp_t                                   gain_neg_clamp;
+  up_t                                           lane_up;
 
   // M1 and M2 fit their formats, because W1 and W2 sum at most 2^nu values.
   assign lane_up = up_q[stage_group_q[ST_PICK]];
@@ -461,12 +455,12 @@ module tic_og_loop
   assign power_dev_fits = power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '0 ||
       power_dev_scaled_q[Q_W-1:Q_SAT_W-1] == '1;
 
-  assign offset_high = (TO_W - SPLIT_W)'(offset_base_high_q) +
-      (TO_W - SPLIT_W)'(offset_dev_high_q) + (TO_W - SPLIT_W)'(offset_low_q[SPLIT_W]);
-  assign leak_high = (R_W - R_LOW_W)'(leak_q_high_q) + (R_W - R_LOW_W)'(leak_g_high_q) +
-      (R_W - R_LOW_W)'(leak_low_q[R_LOW_W]);
-  assign gain_high = (TG_W - SPLIT_W)'(gain_base_high_q) + (TG_W - SPLIT_W)'(gain_neg_high_q) +
-      (TG_W - SPLIT_W)'(gain_low_q[SPLIT_W]);
+  assign offset_high = (OFFSET_SUM_W - SPLIT_W)'(offset_base_high_q) +
+      (OFFSET_SUM_W - SPLIT_W)'(offset_dev_high_q) + (OFFSET_SUM_W - SPLIT_W)'(offset_low_q[SPLIT_W]);
+  assign leak_high = (GAIN_NEG_W - GAIN_NEG_LOW_W)'(leak_q_high_q) + (GAIN_NEG_W - GAIN_NEG_LOW_W)'(leak_g_high_q) +
+      (GAIN_NEG_W - GAIN_NEG_LOW_W)'(leak_low_q[GAIN_NEG_LOW_W]);
+  assign gain_high = (GAIN_SUM_W - SPLIT_W)'(gain_base_high_q) + (GAIN_SUM_W - SPLIT_W)'(gain_neg_high_q) +
+      (GAIN_SUM_W - SPLIT_W)'(gain_low_q[SPLIT_W]);
 
   always_comb begin
     if (offset_sum_q > OFFSET_SUM_MAX) begin
@@ -479,12 +473,12 @@ module tic_og_loop
 
     // Clamping -dg to +-2^32 rather than 2^33 gives the same Y(c) after its own clamp, because
     // g 2^16 + fg lies within +-(2^31 + 2^15).
-    if (gain_neg_q > R_W'(RC_MAX)) begin
-      gain_neg_clamp = RC_MAX;
-    end else if (gain_neg_q < R_W'(RC_MIN)) begin
-      gain_neg_clamp = RC_MIN;
+    if (gain_neg_q > GAIN_NEG_W'(GAIN_CLAMP_MAX)) begin
+      gain_neg_clamp = GAIN_CLAMP_MAX;
+    end else if (gain_neg_q < GAIN_NEG_W'(GAIN_CLAMP_MIN)) begin
+      gain_neg_clamp = GAIN_CLAMP_MIN;
     end else begin
-      gain_neg_clamp = gain_neg_q[RC_W-1:0];
+      gain_neg_clamp = gain_neg_q[GAIN_CLAMP_W-1:0];
     end
 
     if (keep_q[ST_GAIN_SUM]) begin
@@ -512,7 +506,7 @@ module tic_og_loop
         {1'b0, power_avg_q[stage_group_q[ST_SCALE]][F_LOW_W-1:0]};
     power_high_q <= power_scaled_q[M2_W-1:F_LOW_W];
     power_avg_high_q <= power_avg_q[stage_group_q[ST_SCALE]][M2_W-1:F_LOW_W];
-    base_leak_q <= BL_W'(base_offset_q) - BL_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
+    base_leak_q <= BASE_LEAK_W'(base_offset_q) - BASE_LEAK_W'(leak_offset_q[stage_group_q[ST_SCALE]]);
 
     // Loop scales
     mean_dev_prod_q <= mean_dev_q * $signed({1'b0, offset_scale_q[stage_group_q[ST_DEV]]});
@@ -528,7 +522,7 @@ module tic_og_loop
     power_dev_scaled_q <= power_dev_scaled;
     offset_low_q <= {1'b0, base_leak_delay_q[SPLIT_W-1:0]} +
         {1'b0, mean_dev_shifted_q[SPLIT_W-1:0]};
-    offset_base_high_q <= base_leak_delay_q[BL_W-1:SPLIT_W];
+    offset_base_high_q <= base_leak_delay_q[BASE_LEAK_W-1:SPLIT_W];
     offset_dev_high_q <= mean_dev_shifted_q[E_W-1:SPLIT_W];
 
     // q(c) is held within +-2^34, which leaves the clamped -dg(c) unchanged, because the leakage is
@@ -541,11 +535,11 @@ module tic_og_loop
     offset_sum_q <= {offset_high, offset_low_q[SPLIT_W-1:0]};
 
     // q(c) plus the leakage
-    leak_low_q <= {1'b0, power_dev_sat_q[R_LOW_W-1:0]} +
-        {1'b0, leak_gain_q[stage_group_q[ST_SAT]][R_LOW_W-1:0]};
-    leak_q_high_q <= power_dev_sat_q[Q_SAT_W-1:R_LOW_W];
-    leak_g_high_q <= leak_gain_q[stage_group_q[ST_SAT]][LEAK_G_W-1:R_LOW_W];
-    gain_neg_q <= {leak_high, leak_low_q[R_LOW_W-1:0]};
+    leak_low_q <= {1'b0, power_dev_sat_q[GAIN_NEG_LOW_W-1:0]} +
+        {1'b0, leak_gain_q[stage_group_q[ST_SAT]][GAIN_NEG_LOW_W-1:0]};
+    leak_q_high_q <= power_dev_sat_q[Q_SAT_W-1:GAIN_NEG_LOW_W];
+    leak_g_high_q <= leak_gain_q[stage_group_q[ST_SAT]][LEAK_GAIN_W-1:GAIN_NEG_LOW_W];
+    gain_neg_q <= {leak_high, leak_low_q[GAIN_NEG_LOW_W-1:0]};
 
     // -dg(c) clamped, zero when Pm is zero
     keep_q[ST_CLAMP] <= power_zero_q[stage_group_q[ST_LEAK]];
@@ -556,8 +550,8 @@ module tic_og_loop
     // Y(c) + 2^15 = g 2^16 + fg + 2^15 - (-dg)
     gain_low_q <= {1'b0, base_gain_q[ST_CLAMP][SPLIT_W-1:0]} +
         {1'b0, ~gain_neg_clamp_q[SPLIT_W-1:0]} + (SPLIT_W + 1)'(1);
-    gain_base_high_q <= base_gain_q[ST_CLAMP][BASE_G_W-1:SPLIT_W];
-    gain_neg_high_q <= ~gain_neg_clamp_q[RC_W-1:SPLIT_W];
+    gain_base_high_q <= base_gain_q[ST_CLAMP][BASE_GAIN_W-1:SPLIT_W];
+    gain_neg_high_q <= ~gain_neg_clamp_q[GAIN_CLAMP_W-1:SPLIT_W];
     gain_sum_q <= {gain_high, gain_low_q[SPLIT_W-1:0]};
   end
 
@@ -577,14 +571,14 @@ module tic_og_loop
         end
       end
       if (stage_valid_q[ST_SAT] && groups_q[stage_group_q[ST_SAT]]) begin
-        result_q.offset[stage_index_q[ST_SAT]] <= offset_clamped[BASE_O_W-1:OG_FRAC_W];
+        result_q.offset[stage_index_q[ST_SAT]] <= offset_clamped[BASE_OFFSET_W-1:OG_FRAC_W];
         result_q.offset_frac[stage_index_q[ST_SAT]] <= {
           ~offset_clamped[OG_FRAC_W-1], offset_clamped[OG_FRAC_W-2:0]
         };
       end
       if (stage_valid_q[ST_GAIN_SUM] && groups_q[stage_group_q[ST_GAIN_SUM]]) begin
         result_q.valid[stage_index_q[ST_GAIN_SUM]] <= 1'b1;
-        result_q.gain[stage_index_q[ST_GAIN_SUM]] <= gain_clamped[BASE_G_W-1:OG_FRAC_W];
+        result_q.gain[stage_index_q[ST_GAIN_SUM]] <= gain_clamped[BASE_GAIN_W-1:OG_FRAC_W];
         result_q.gain_frac[stage_index_q[ST_GAIN_SUM]] <= {
           ~gain_clamped[OG_FRAC_W-1], gain_clamped[OG_FRAC_W-2:0]
         };

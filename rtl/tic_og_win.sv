@@ -8,8 +8,7 @@ module tic_og_win
     input  qual_decision_t              decision_i,  // window ending on slot E, before edge E + 48
     output og_win_t                     held_o,      // slots S to E, from edge E + 48 on
     output og_win_t                     prev_o,      // the window decided before
-    output logic           [GROUPS-1:0] taken_o,     // the held window had an eligible slot
-    output acc_t           [ LANES-1:0] power_o      // W2 of the held window, resolved
+    output logic           [GROUPS-1:0] taken_o      // the held window had an eligible slot
 );
 
 `ifndef SYNTHESIS
@@ -20,11 +19,6 @@ module tic_og_win
   localparam int unsigned MEAN_HIGH_W = WIN_MEAN_W - WIN_MEAN_LOW_W;
   localparam int unsigned POWER_HIGH_W = WIN_POWER_W - WIN_POWER_LOW_W;
   localparam win_count_t COUNT_MAX = win_count_t'(1) << WINDOW_LOG2_MAX;
-
-  // Group of a logical lane in a mode
-  function automatic logic lane_group(input mode_e mode, input int unsigned lane);
-    return mode == MODE_DUAL && lane >= HALF_LANES;
-  endfunction
 
   // SLOT GATING
   // The sums take slot n at edge n + 47, one edge ahead of the recursive estimators, so in the
@@ -88,22 +82,22 @@ module tic_og_win
   // next slot that adds, and the decision resolves it into the held copy. The data registers need
   // no reset, because a decision only follows a window whose first slot restarted them.
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-    win_mean_t                         mean_q;
-    win_power_t                        power_q;
-    win_mean_t                         mean_held_q;
-    win_power_t                        power_held_q;
-    win_mean_t                         mean_prev_q;
-    win_power_t                        power_prev_q;
-    logic        [   WIN_MEAN_LOW_W:0] mean_low;
-    logic signed [    MEAN_HIGH_W-1:0] mean_high;
-    logic        [  WIN_POWER_LOW_W:0] power_low;
-    logic        [   POWER_HIGH_W-1:0] power_high;
-    logic        [ WIN_MEAN_LOW_W-1:0] mean_low_base;
-    logic signed [    MEAN_HIGH_W-1:0] mean_high_base;
-    logic        [WIN_POWER_LOW_W-1:0] power_low_base;
-    logic        [   POWER_HIGH_W-1:0] power_high_base;
-    logic                              mean_carry;
-    logic                              power_carry;
+    win_mean_t                            mean_q;
+    win_power_t                           power_q;
+    win_mean_sum_t                        mean_held_q;
+    win_power_sum_t                       power_held_q;
+    win_mean_sum_t                        mean_prev_q;
+    win_power_sum_t                       power_prev_q;
+    logic           [   WIN_MEAN_LOW_W:0] mean_low;
+    logic signed    [    MEAN_HIGH_W-1:0] mean_high;
+    logic           [  WIN_POWER_LOW_W:0] power_low;
+    logic           [   POWER_HIGH_W-1:0] power_high;
+    logic           [ WIN_MEAN_LOW_W-1:0] mean_low_base;
+    logic signed    [    MEAN_HIGH_W-1:0] mean_high_base;
+    logic           [WIN_POWER_LOW_W-1:0] power_low_base;
+    logic           [   POWER_HIGH_W-1:0] power_high_base;
+    logic                                 mean_carry;
+    logic                                 power_carry;
 
     assign mean_low_base = first ? '0 : mean_q.low;
     assign mean_high_base = first ? '0 : mean_q.high;
@@ -136,18 +130,10 @@ module tic_og_win
         power_q <= '0;
       end
       if (decision_i.decide) begin
-        mean_prev_q <= mean_held_q;
+        mean_prev_q  <= mean_held_q;
         power_prev_q <= power_held_q;
-        mean_held_q <= '{
-            high: mean_q.high + MEAN_HIGH_W'(mean_q.carry),
-            carry: 1'b0,
-            low: mean_q.low
-        };
-        power_held_q <= '{
-            high: power_q.high + POWER_HIGH_W'(power_q.carry),
-            carry: 1'b0,
-            low: power_q.low
-        };
+        mean_held_q  <= {mean_q.high + MEAN_HIGH_W'(mean_q.carry), mean_q.low};
+        power_held_q <= {power_q.high + POWER_HIGH_W'(power_q.carry), power_q.low};
       end
     end
 
@@ -155,7 +141,6 @@ module tic_og_win
     assign held_o.power[lane] = power_held_q;
     assign prev_o.mean[lane]  = mean_prev_q;
     assign prev_o.power[lane] = power_prev_q;
-    assign power_o[lane]      = acc_t'({power_held_q.high, power_held_q.low});
   end
 
   // ASSERTIONS

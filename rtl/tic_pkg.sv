@@ -447,8 +447,7 @@ package tic_pkg;
     acc_signed_t [LANES-1:0] mean;
   } og_state_t;
 
-  // Gated window sums of the offset and gain loops. The carry out of the low half is added to the
-  // high half one slot late, so a held sum reads as {high + carry, low}.
+  // Gated window sums of the offset and gain loops
   localparam int unsigned WIN_COUNT_W = 17;  // N
   localparam int unsigned WIN_MEAN_W = 33;  // W1, signed
   localparam int unsigned WIN_POWER_W = 47;  // W2
@@ -464,6 +463,11 @@ package tic_pkg;
   typedef logic [OG_SHIFT_W-1:0] og_shift_t;
   typedef logic [OG_SCALE_W-1:0] og_scale_t;
 
+  typedef logic signed [WIN_MEAN_W-1:0] win_mean_sum_t;
+  typedef logic [WIN_POWER_W-1:0] win_power_sum_t;
+
+  // Running sums add the carry out of the low half to the high half one slot late, so they read as
+  // {high + carry, low}.
   typedef struct packed {
     logic signed [WIN_MEAN_W-WIN_MEAN_LOW_W-1:0] high;
     logic                                        carry;
@@ -478,9 +482,9 @@ package tic_pkg;
 
   // Sums of the last decided window, stable from edge E + CAL_DECIDE to the next decision
   typedef struct packed {
-    win_count_t [GROUPS-1:0] count;
-    win_mean_t [LANES-1:0]   mean;
-    win_power_t [LANES-1:0]  power;
+    win_count_t [GROUPS-1:0]    count;
+    win_mean_sum_t [LANES-1:0]  mean;
+    win_power_sum_t [LANES-1:0] power;
   } og_win_t;
 
   // Offset and gain loop run, high in the cycle after edge E + CAL_DECIDE

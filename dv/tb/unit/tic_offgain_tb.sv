@@ -297,24 +297,6 @@ module tic_offgain_tb;
     return r;
   endfunction
 
-  // A held sum as the hardware keeps it, resolved. The loop ignores the carry bit, so it is set at
-  // random.
-  function automatic win_mean_t split_mean(input wide_t value);
-    win_mean_t held;
-    held.low   = value[WIN_MEAN_LOW_W-1:0];
-    held.carry = 1'($urandom);
-    held.high  = (WIN_MEAN_W - WIN_MEAN_LOW_W)'(value >>> WIN_MEAN_LOW_W);
-    return held;
-  endfunction
-
-  function automatic win_power_t split_power(input wide_t value);
-    win_power_t held;
-    held.low   = value[WIN_POWER_LOW_W-1:0];
-    held.carry = 1'($urandom);
-    held.high  = (WIN_POWER_W - WIN_POWER_LOW_W)'(value >> WIN_POWER_LOW_W);
-    return held;
-  endfunction
-
   function automatic wide_t random_below(input wide_t bound);
     wide_t value = {$urandom, $urandom, $urandom};
     return bound <= 0 ? 0 : value % (bound + 1);
@@ -329,8 +311,8 @@ module tic_offgain_tb;
     expected = model_og_loop(r, w, count, sum_z, sum_q);
     for (int g = 0; g < GROUPS; g++) loop_sums.count[g] = win_count_t'(count[g]);
     for (int lane = 0; lane < LANES; lane++) begin
-      loop_sums.mean[lane]  = split_mean(sum_z[lane]);
-      loop_sums.power[lane] = split_power(sum_q[lane]);
+      loop_sums.mean[lane]  = win_mean_sum_t'(sum_z[lane]);
+      loop_sums.power[lane] = win_power_sum_t'(sum_q[lane]);
     end
     loop_work = w;
     loop_run = r;
