@@ -243,7 +243,6 @@ module tic_capture
   assign unused_control = ^{beat_i.meta.ctrl, ingest_i.meta.ctrl};
 
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
   `define TIC_CAPTURE_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
@@ -260,6 +259,5 @@ module tic_capture
 
   `undef TIC_CAPTURE_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

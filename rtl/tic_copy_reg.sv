@@ -27,10 +27,14 @@ module tic_copy_reg #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  `define TIC_COPY_REG_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
 `ifndef FORMAL
-  a_value_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(value_q));
+  `TIC_COPY_REG_ASSERT(a_value_known, !$isunknown(value_q))
 `endif
+
+  `undef TIC_COPY_REG_ASSERT
 `endif
 
 endmodule

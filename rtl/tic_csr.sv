@@ -13,9 +13,7 @@ module tic_csr
     input  logic [  APB_AW-1:0] paddr_i,
     input  logic [  APB_DW-1:0] pwdata_i,
     input  logic [APB_DW/8-1:0] pstrb_i,
-    // verilator lint_off UNUSEDSIGNAL // protection is ignored by this block
     input  logic [         2:0] pprot_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                pready_o,
     output logic [  APB_DW-1:0] prdata_o,
     output logic                pslverr_o,
@@ -34,7 +32,7 @@ module tic_csr
     input  cal_status_t                  cal_status_i,
     input  msd_state_t                   msd_state_i,
     input  og_state_t                    og_state_i,
-    input  auto_status_t                 auto_status_i,
+    input  logic                         auto_dropped_i,
     output capture_cmd_t                 capture_cmd_o,
     input  capture_status_t              capture_status_i,
     output capture_read_t                capture_read_o,
@@ -405,7 +403,7 @@ module tic_csr
     err_set.move_refused = trim_status_i.move_refused;
     err_set.sync_held = ctx_status_i.sync_held;
     err_set.capture_refused = capture_refused;
-    err_set.auto_dropped = auto_status_i.dropped;
+    err_set.auto_dropped = auto_dropped_i;
 
     irq_set = '0;
     irq_set[IRQ_QUAL_LOSS0] = qual_status_i.loss[0];
@@ -529,7 +527,7 @@ module tic_csr
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .access_i         (access_start),
-      .addr_i           (paddr_i),
+      .addr_i           (paddr_i[APB_AW-1:2]),
       .wdata_i          (pwdata_i),
       .hit_o            (cal_hit),
       .writable_o       (cal_writable),
@@ -547,7 +545,7 @@ module tic_csr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .access_i    (access_start),
-      .addr_i      (paddr_i),
+      .addr_i      (paddr_i[APB_AW-1:2]),
       .wdata_i     (pwdata_i),
       .hit_o       (snap_hit),
       .writable_o  (snap_writable),
@@ -561,11 +559,10 @@ module tic_csr
       .variance_i  (qual_status_i.variance)
   );
 
-  // The counts and the sequencer handshakes of the calibration plane are not registers.
-  logic unused_plane;
-  assign unused_plane = ^{msd_state_i.count, auto_status_i.accepted, auto_status_i.landed,
-                          auto_status_i.landed_acquire, auto_status_i.landed_groups,
-                          auto_status_i.rail};
+  // Protection and the byte address are ignored, because every register is a whole word. The
+  // eligible-slot counts of the committed MSD state are not registers.
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], msd_state_i.count};
 
   // READ MUX
   function automatic logic [APB_DW-1:0] lane_word(logic [LANES-1:0] lanes);
@@ -616,10 +613,6 @@ module tic_csr
     end
   end
 
-  // The running working set itself goes to the calibration plane only.
-  logic unused_work_set;
-  assign unused_work_set = ^ctx_status_i.work_set;
-
   // Signed fields are widened through their signed types, so they read back sign extended.
   always_comb begin
     case (sel_q)
@@ -658,7 +651,6 @@ module tic_csr
   end
 
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
   `define TIC_CSR_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
@@ -724,6 +716,5 @@ module tic_csr
 
   `undef TIC_CSR_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -8,7 +8,7 @@ module tic_csr_cal
 
     // First access cycle
     input  logic              access_i,
-    input  logic [APB_AW-1:0] addr_i,
+    input  logic [APB_AW-1:2] addr_i,
     input  logic [APB_DW-1:0] wdata_i,
     output logic              hit_o,
     output logic              writable_o,
@@ -318,14 +318,12 @@ module tic_csr_cal
     endcase
   end
 
-  // UNUSED INPUTS
-  // The byte address, the committed variances and the status pulses are used elsewhere.
-  logic unused_inputs;
-  assign unused_inputs = ^{addr_i[1:0], qual_status_i.loss, qual_status_i.variance,
-                           cal_status_i.est_range, cal_status_i.rail, cal_status_i.acq_done};
+  // The loss and status pulses go to the interrupt flags, and the variances to the snapshot.
+  logic unused_status;
+  assign unused_status = ^{qual_status_i.loss, qual_status_i.variance, cal_status_i.est_range,
+                           cal_status_i.rail, cal_status_i.acq_done};
 
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
   `define TIC_CSR_CAL_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
@@ -350,6 +348,5 @@ module tic_csr_cal
 
   `undef TIC_CSR_CAL_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

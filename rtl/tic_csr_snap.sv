@@ -8,7 +8,7 @@ module tic_csr_snap
 
     // First access cycle
     input  logic              access_i,
-    input  logic [APB_AW-1:0] addr_i,
+    input  logic [APB_AW-1:2] addr_i,
     input  logic [APB_DW-1:0] wdata_i,
     output logic              hit_o,
     output logic              writable_o,
@@ -127,11 +127,7 @@ module tic_csr_snap
     end
   end
 
-  logic unused_byte;
-  assign unused_byte = ^addr_i[1:0];
-
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
   `define TIC_CSR_SNAP_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
@@ -143,6 +139,5 @@ module tic_csr_snap
 
   `undef TIC_CSR_SNAP_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -93,6 +93,9 @@ module tic_ctx_ring
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  `define TIC_CTX_RING_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
   // Tags of the last BANK_HOLD slots, newest first. The last stage samples a slot's bank up to
   // edge n + 14, so a bank tagged on any of them must not be written.
   bank_t [BANK_HOLD-1:0] tag_history_q;
@@ -115,34 +118,21 @@ module tic_ctx_ring
     end
   end
 
-  a_commit_finds_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_i || free_q != '0);
-
-  a_commit_not_cur :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_i || bank_o != cur_q);
-
-  a_commit_not_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_i || hold_q[bank_o] == '0);
-
-  a_commit_bank_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_i || !bank_in_use);
-
-  a_cur_never_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_q[cur_q]);
-
-  a_free_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == 3'($countones(free_q)));
-
-  a_sync_commit_is_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sync_commit_i || commit_i);
+  `TIC_CTX_RING_ASSERT(a_commit_finds_bank, !commit_i || free_q != '0)
+  `TIC_CTX_RING_ASSERT(a_commit_not_cur, !commit_i || bank_o != cur_q)
+  `TIC_CTX_RING_ASSERT(a_commit_not_held, !commit_i || hold_q[bank_o] == '0)
+  `TIC_CTX_RING_ASSERT(a_commit_bank_idle, !commit_i || !bank_in_use)
+  `TIC_CTX_RING_ASSERT(a_cur_never_free, !free_q[cur_q])
+  `TIC_CTX_RING_ASSERT(a_free_count, free_count_q == 3'($countones(free_q)))
+  `TIC_CTX_RING_ASSERT(a_sync_commit_is_commit, !sync_commit_i || commit_i)
 
   // X checks have no meaning in a two-state proof.
 `ifndef FORMAL
-  a_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {commit_i, sync_commit_i, cur_q, free_q, sync_age_q}
-  ));
+  `TIC_CTX_RING_ASSERT(a_state_known, !$isunknown({commit_i, sync_commit_i, cur_q, free_q,
+                                                   sync_age_q}))
 `endif
+
+  `undef TIC_CTX_RING_ASSERT
 `endif
 
 endmodule

@@ -122,8 +122,8 @@ module tic_fd_fir
   end
 
   always_ff @(posedge clk_i) begin
-    d1_q         <= d1_sum[D1_ACC_W-1:D1_SHIFT];
-    d2_q         <= d2_sum[D2_ACC_W-1:D2_SHIFT];
+    d1_q         <= d1_t'(d1_sum >>> D1_SHIFT);
+    d2_q         <= d2_t'(d2_sum >>> D2_SHIFT);
     centre_out_q <= centre_term_q;
   end
 
@@ -131,25 +131,21 @@ module tic_fd_fir
   assign d2_o     = d2_q;
   assign centre_o = centre_out_q;
 
-  logic unused_fraction;
-  assign unused_fraction = ^{d1_sum[D1_SHIFT-1:0], d2_sum[D2_SHIFT-1:0]};
-
   // ASSERTIONS
 `ifndef SYNTHESIS
+  `define TIC_FD_FIR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) (prop));
+
   // The shift-add trees must equal plain products by the coefficients.
   for (genvar k = 0; k < FIR_REACH; k++) begin : gen_tap_check
-    a_d1_tap :
-    assert property (@(posedge clk_i)
-        d1_term[k] == D1_ACC_W'(longint'(D1_COEF[k]) * longint'(diff_q[k])));
-
-    a_d2_tap :
-    assert property (@(posedge clk_i)
-        d2_term[k] == D2_ACC_W'(longint'(D2_COEF[k]) * longint'(sum_q[k])));
+    `TIC_FD_FIR_ASSERT(a_d1_tap,
+                       d1_term[k] == D1_ACC_W'(longint'(D1_COEF[k]) * longint'(diff_q[k])))
+    `TIC_FD_FIR_ASSERT(a_d2_tap, d2_term[k] == D2_ACC_W'(longint'(D2_COEF[k]) * longint'(sum_q[k])))
   end
 
-  a_d2_centre :
-  assert property (@(posedge clk_i)
-      d2_centre == D2_ACC_W'(longint'(D2_CENTRE) * longint'(centre_q)));
+  `TIC_FD_FIR_ASSERT(a_d2_centre, d2_centre == D2_ACC_W'(longint'(D2_CENTRE) * longint'(centre_q)))
+
+  `undef TIC_FD_FIR_ASSERT
 `endif
 
 endmodule

@@ -46,7 +46,7 @@ module tic_fd_lane
   assign term = TERM_W'(curve_q) - (TERM_W'(slope_q) <<< SLOPE_SHIFT);
 
   always_ff @(posedge clk_i) begin
-    scaled_q      <= term[TERM_W-1:TERM_FRAC];
+    scaled_q      <= SCALED_W'(term >>> TERM_FRAC);
     round_q       <= term[ROUND_BIT];
     centre_term_q <= centre_product_q;
   end
@@ -62,13 +62,14 @@ module tic_fd_lane
 
   assign sample_o = sample_q;
 
-  logic unused_term;
-  assign unused_term = ^term[ROUND_BIT-1:0];
-
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_skew_clamped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skew_i >= SKEW_MIN && skew_i <= SKEW_MAX);
+  `define TIC_FD_LANE_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+  `TIC_FD_LANE_ASSERT(a_skew_clamped, skew_i >= SKEW_MIN && skew_i <= SKEW_MAX)
+
+  `undef TIC_FD_LANE_ASSERT
 `endif
 
 endmodule

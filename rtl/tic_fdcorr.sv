@@ -162,14 +162,12 @@ module tic_fdcorr
   endfunction
   // verilator coverage_on
 
-  default clocking @(posedge clk_i);
-  endclocking
-
-  default disable iff (!rst_ni);
+  `define TIC_FDCORR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
   // Checks that look back over the pipeline start once it has run out of reset.
   logic [FDCORR_LAT-1:0] live_q;
-  logic live;
+  logic                  live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,31 +179,22 @@ module tic_fdcorr
 
   assign live = live_q[FDCORR_LAT-1];
 
-  a_meta_in_known :
-  assert property (!$isunknown(frame_i.meta));
-
-  a_meta_out_known :
-  assert property (!$isunknown(frame_o.meta));
-
-  a_meta_latency :
-  assert property (live |-> frame_o.meta == $past(frame_i.meta, FDCORR_LAT));
-
-  a_disc_latency :
-  assert property (live |-> frame_o.disc == $past(frame_i.disc, FDCORR_LAT));
-
-  a_clip_latency :
-  assert property (live |-> frame_o.clip == $past(frame_i.clip, FDCORR_LAT));
+  `TIC_FDCORR_ASSERT(a_meta_in_known, !$isunknown(frame_i.meta))
+  `TIC_FDCORR_ASSERT(a_meta_out_known, !$isunknown(frame_o.meta))
+  `TIC_FDCORR_ASSERT(a_meta_latency, live |-> frame_o.meta == $past(frame_i.meta, FDCORR_LAT))
+  `TIC_FDCORR_ASSERT(a_disc_latency, live |-> frame_o.disc == $past(frame_i.disc, FDCORR_LAT))
+  `TIC_FDCORR_ASSERT(a_clip_latency, live |-> frame_o.clip == $past(frame_i.clip, FDCORR_LAT))
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_check
-    logic    zero_skew;
-    sample_t passed;
-
-    assign zero_skew = $past(skew_q[lane] == '0 && esq_q[lane] == '0, 3);
-    assign passed = $past(saturate(frame_i.cur[lane]), FDCORR_LAT);
-
-    a_zero_skew_passes :
-    assert property (live && zero_skew |-> frame_o.data[lane] == passed);
+    `TIC_FDCORR_ASSERT(a_zero_skew_passes,
+                       live && $past(
+                           skew_q[lane] == '0 && esq_q[lane] == '0, 3
+                       ) |-> frame_o.data[lane] == $past(
+                           saturate(frame_i.cur[lane]), FDCORR_LAT
+                       ))
   end
+
+  `undef TIC_FDCORR_ASSERT
 `endif
 
 endmodule

@@ -218,7 +218,6 @@ module tic_ingest
   assign status_o.ovr_count     = ovr_count_q;
 
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
   logic [LANES-1:0] map_cover;
 
@@ -250,6 +249,5 @@ module tic_ingest
 
   `undef TIC_INGEST_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

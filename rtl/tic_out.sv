@@ -16,11 +16,6 @@ module tic_out
     output logic            [ APB_DW-1:0] capture_rdata_o
 );
 
-`ifndef SYNTHESIS
-  `define TIC_OUT_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-
   // BEAT
   logic               tvalid_q;
   logic [TDATA_W-1:0] tdata_d;
@@ -97,16 +92,22 @@ module tic_out
   assign m_axis_tuser_o  = tuser_q;
 
   // ASSERTIONS
-  // verilator lint_off SYNCASYNCNET // disable iff on the asynchronous reset is not a synchronous use
 `ifndef SYNTHESIS
+  `define TIC_OUT_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+  logic [TUSER_W-1:0] frame_flags;
+  assign frame_flags = {frame_i.disc, frame_i.clip};
+
   `TIC_OUT_ASSERT(a_meta_known, !$isunknown(frame_i.meta))
   `TIC_OUT_ASSERT(a_tvalid_known, !$isunknown(m_axis_tvalid_o))
+  `TIC_OUT_ASSERT(a_beat_known, m_axis_tvalid_o |-> !$isunknown({m_axis_tdata_o, m_axis_tuser_o}))
   `TIC_OUT_ASSERT(a_idle_beat_zero,
                   !m_axis_tvalid_o |-> m_axis_tdata_o == '0 && m_axis_tuser_o == '0)
   `TIC_OUT_ASSERT(a_tvalid_latency, ##1 m_axis_tvalid_o == $past(frame_i.meta.valid))
+  `TIC_OUT_ASSERT(a_tuser_flags, m_axis_tvalid_o |-> m_axis_tuser_o == $past(frame_flags))
 
   `undef TIC_OUT_ASSERT
 `endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -10,11 +10,6 @@ module tic_qual
     output qual_status_t   status_o
 );
 
-`ifndef SYNTHESIS
-  `define TIC_QUAL_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-
   // SCHEDULE
   // Step 0 is the cycle of window_i.done, and the decision registers load in DECIDE_STEP, so decide is
   // high in the cycle before edge E + CAL_DECIDE.
@@ -209,7 +204,6 @@ module tic_qual
   logic [            1:0][     DIFF_W-1:0] lane_diff;
   logic [            1:0][   SQUARE_W-1:0] lane_diff_q;
   var_t [            1:0]                  lane_var_q;
-  logic [            1:0][   SQUARE_W-1:0] lane_var_wide;
   logic                                    pair_group_q;
   sv_t  [     GROUPS-1:0]                  sv_q;
   var_t [     GROUPS-1:0]                  max_var_q;
@@ -270,13 +264,12 @@ module tic_qual
   // W S2 - S1^2
   for (genvar slot = 0; slot < 2; slot++) begin : gen_lane_diff
     assign lane_diff[slot] = DIFF_W'(scaled_sq_add_q[slot]) - DIFF_W'(square_q[slot]);
-    assign lane_var_wide[slot] = lane_diff_q[slot] >> {window_log2_now, 1'b0};
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      lane_diff_q[slot] <= lane_diff[slot][SQUARE_W-1:0];
-      lane_var_q[slot]  <= lane_var_wide[slot][VAR_W-1:0];
+      lane_diff_q[slot] <= SQUARE_W'(lane_diff[slot]);
+      lane_var_q[slot]  <= var_t'(lane_diff_q[slot] >> {window_log2_now, 1'b0});
     end
   end
 
@@ -434,7 +427,6 @@ module tic_qual
   logic [ SCALED_SP_W-1:0]                  group_diff_q;
   logic                                     group_diff_valid_q;
   logic                                     group_diff_group_q;
-  logic [ SCALED_SP_W-1:0]                  group_var_wide;
   logic [      GROUPS-1:0][  VAR_CMP_W-1:0] var_scaled_q;  // QUAL_VAR K G
   logic [      GROUPS-1:0]                  bw_lo_ok_q;
   logic [      GROUPS-1:0]                  bw_hi_ok_q;
@@ -446,7 +438,6 @@ module tic_qual
   assign ratio_greater = ratio_lhs > mac_acc_q;
   assign ratio_equal = ratio_lhs == mac_acc_q;
   assign group_diff = GROUP_DIFF_W'(scaled_sp_q[tag_acc_q.group]) - GROUP_DIFF_W'(mac_acc_q);
-  assign group_var_wide = group_diff_q >> {window_log2_now + 5'(kappa), 1'b0};
 
   always_ff @(posedge clk_i) begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -461,10 +452,10 @@ module tic_qual
       default:   ;
     endcase
 
-    group_diff_q       <= group_diff[SCALED_SP_W-1:0];
+    group_diff_q       <= SCALED_SP_W'(group_diff);
     group_diff_group_q <= tag_acc_q.group;
     if (group_diff_valid_q) begin
-      group_var_q[group_diff_group_q] <= group_var_wide[VAR_W-1:0];
+      group_var_q[group_diff_group_q] <= var_t'(group_diff_q >> {window_log2_now + 5'(kappa), 1'b0});
     end
   end
 
@@ -675,22 +666,20 @@ module tic_qual
     window_i.cfg.learn_period,
     window_i.cfg.learn_shift,
     window_i.cfg.weight,
-    window_i.cfg.filter,
-    lane_var_wide[0][SQUARE_W-1:VAR_W],
-    lane_var_wide[1][SQUARE_W-1:VAR_W],
-    group_var_wide[SCALED_SP_W-1:VAR_W],
-    lane_diff[0][DIFF_W-1:SQUARE_W],
-    lane_diff[1][DIFF_W-1:SQUARE_W],
-    group_diff[GROUP_DIFF_W-1:SCALED_SP_W]
+    window_i.cfg.filter
   };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  `define TIC_QUAL_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
   // Static schedule: every operand is ready when its step comes, and the spread check lands by the
   // decision step.
-  if (MAC_LIMBS != 4 || SV_LIMBS != 3 || STEP_SQUARE0 < TOTAL_READY || PAIRS + PASS_STAGES + SPREAD_STAGES - 1 > DECIDE_STEP ||
-      STEP_VAR1 + MAC_STAGES + 2 > DECIDE_STEP || STEP_LAG1 >= STEP_VAR0 ||
-      PAIRS > DECIDE_STEP) begin : gen_schedule_error
+  if (MAC_LIMBS != 4 || SV_LIMBS != 3 || STEP_SQUARE0 < TOTAL_READY
+      || PAIRS + PASS_STAGES + SPREAD_STAGES - 1 > DECIDE_STEP
+      || STEP_VAR1 + MAC_STAGES + 2 > DECIDE_STEP || STEP_LAG1 >= STEP_VAR0
+      || PAIRS > DECIDE_STEP) begin : gen_schedule_error
     $error("tic_qual schedule does not fit in CAL_DECIDE - CAL_SUMS");
   end
 
@@ -706,22 +695,22 @@ module tic_qual
   `TIC_QUAL_ASSERT(
       a_pair_group,
       pass_valid_q[PASS_STAGES-2] |-> pair_group_q == (dual_q && pass_pair_q[PASS_STAGES-2][PAIR_W-1]))
+
   // Cauchy-Schwarz: sums of one window never give a negative variance.
   `TIC_QUAL_ASSERT(a_lane_variance_sign,
                    pass_valid_q[2] |-> !lane_diff[0][DIFF_W-1] && !lane_diff[1][DIFF_W-1])
   `TIC_QUAL_ASSERT(
       a_lane_variance_width,
-      pass_valid_q[3] |-> lane_var_wide[0] >> VAR_W == '0 && lane_var_wide[1] >> VAR_W == '0)
+      pass_valid_q[3] |-> (lane_diff_q[0] >> {window_log2_now, 1'b0}) >> VAR_W == '0 && (lane_diff_q[1] >> {window_log2_now, 1'b0}) >> VAR_W == '0)
+
   // The same for the group, where it is decided.
   `TIC_QUAL_ASSERT(
       a_group_variance_sign,
       tag_acc_q.op == MAC_SQUARE && tag_acc_q.limb == 2'd0 && decided[tag_acc_q.group] |-> !group_diff[GROUP_DIFF_W-1])
   `TIC_QUAL_ASSERT(
       a_group_variance_width,
-      group_diff_valid_q && decided[group_diff_group_q] |-> group_var_wide >> VAR_W == '0)
-`endif
+      group_diff_valid_q && decided[group_diff_group_q] |-> (group_diff_q >> {window_log2_now + 5'(kappa), 1'b0}) >> VAR_W == '0)
 
-`ifndef SYNTHESIS
   `undef TIC_QUAL_ASSERT
 `endif
 

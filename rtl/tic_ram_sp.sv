@@ -76,16 +76,17 @@ module tic_ram_sp #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_addr_known :
-  assert property (@(posedge clk_i) en_i |-> !$isunknown(addr_i));
+  `define TIC_RAM_SP_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) (prop));
 
-  a_we_known :
-  assert property (@(posedge clk_i) en_i |-> !$isunknown(we_i));
+  `TIC_RAM_SP_ASSERT(a_addr_known, en_i |-> !$isunknown(addr_i))
+  `TIC_RAM_SP_ASSERT(a_we_known, en_i |-> !$isunknown(we_i))
 
   if (DEPTH < 2 ** ADDR_W) begin : gen_addr_range
-    a_addr_in_range :
-    assert property (@(posedge clk_i) en_i |-> addr_i < ADDR_W'(DEPTH));
+    `TIC_RAM_SP_ASSERT(a_addr_in_range, en_i |-> addr_i < ADDR_W'(DEPTH))
   end
+
+  `undef TIC_RAM_SP_ASSERT
 `endif
 
 endmodule

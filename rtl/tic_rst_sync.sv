@@ -22,13 +22,16 @@ module tic_rst_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_assert_at_once :
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  `define TIC_RST_SYNC_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) (prop));
+
+  `TIC_RST_SYNC_ASSERT(a_assert_at_once, !rst_ni |-> !rst_no)
 
   // A release in the same time step as a clock edge can be taken by that edge, so the check
   // allows one edge less than the chain length.
-  a_release_after_stages :
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, STAGES - 1));
+  `TIC_RST_SYNC_ASSERT(a_release_after_stages, $rose(rst_no) |-> $past(rst_ni, STAGES - 1))
+
+  `undef TIC_RST_SYNC_ASSERT
 `endif
 
 endmodule

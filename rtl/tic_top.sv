@@ -269,12 +269,22 @@ module tic_top
       .cal_status_i    (cal_status),
       .msd_state_i     (msd_snapshot),
       .og_state_i      (og_snapshot),
-      .auto_status_i   (auto_status),
+      .auto_dropped_i  (auto_status.dropped),
       .capture_cmd_o   (capture_cmd),
       .capture_status_i(capture_status),
       .capture_read_o  (capture_read),
       .capture_rdata_i (capture_rdata),
       .irq_o           (irq_o)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `define TIC_TOP_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_sync_n) (prop));
+
+  `TIC_TOP_ASSERT(a_trim_code_on_strobe, $changed(trim_code_o) |-> trim_update_o)
+
+  `undef TIC_TOP_ASSERT
+`endif
 
 endmodule

@@ -117,7 +117,7 @@ tic_csr u_dut (
       .cal_status_i    (cal_status),
       .msd_state_i     (msd_state),
       .og_state_i      (og_state),
-      .auto_status_i   (auto_status),
+      .auto_dropped_i  (auto_status.dropped),
       .capture_cmd_o   (capture_cmd),
       .capture_status_i(capture_status),
       .capture_read_o  (capture_read),
