@@ -536,6 +536,9 @@ module tic_ctx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  `define TIC_CTX_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
   // Decisions of this slot as the sequencer defines them, from the state before the slot
   logic sync_armed_now;
   logic defer_armed_now;
@@ -603,104 +606,68 @@ module tic_ctx
     end
   end
 
-  a_one_bank_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(bank_written) <= 1);
+  `TIC_CTX_ASSERT(a_one_bank_per_slot, $countones(bank_written) <= 1)
 
-  a_write_needs_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_past_q[1] || bank_written == '0);
+  `TIC_CTX_ASSERT(a_write_needs_commit, commit_past_q[1] || bank_written == '0)
 
-  a_write_committed_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !commit_past_q[1] || bank_q == bank_past_q || bank_written[commit_bank_q[1]]);
+  `TIC_CTX_ASSERT(a_write_committed_bank,
+                  !commit_past_q[1] || bank_q == bank_past_q || bank_written[commit_bank_q[1]])
 
-  a_write_snapshot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !commit_past_q[1] || bank_q[commit_bank_q[1]] == snapshot_past_q);
+  `TIC_CTX_ASSERT(a_write_snapshot,
+                  !commit_past_q[1] || bank_q[commit_bank_q[1]] == snapshot_past_q)
 
-  a_write_not_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_past_q[1] || !written_in_use);
+  `TIC_CTX_ASSERT(a_write_not_in_use, !commit_past_q[1] || !written_in_use)
 
-  a_tag_is_committed_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !commit_past_q[1] || tag_history_q[1] == commit_bank_q[1]);
+  `TIC_CTX_ASSERT(a_tag_is_committed_bank,
+                  !commit_past_q[1] || tag_history_q[1] == commit_bank_q[1])
 
-  a_decision_sync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_take == sync_take_now);
+  `TIC_CTX_ASSERT(a_decision_sync, sync_take == sync_take_now)
 
-  a_decision_defer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_take == defer_take_now);
+  `TIC_CTX_ASSERT(a_decision_defer, defer_take == defer_take_now)
 
-  a_decision_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_take == switch_take_now);
+  `TIC_CTX_ASSERT(a_decision_switch, switch_take == switch_take_now)
 
-  a_decision_apply :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_take == apply_take_now);
+  `TIC_CTX_ASSERT(a_decision_apply, apply_take == apply_take_now)
 
-  a_decision_land :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) land_take == land_take_now);
+  `TIC_CTX_ASSERT(a_decision_land, land_take == land_take_now)
 
-  a_decision_cal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cal_take == cal_take_now);
+  `TIC_CTX_ASSERT(a_decision_cal, cal_take == cal_take_now)
 
-  a_decision_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sync_held == (slot_sync_i && sync_armed_now && !sync_gap_ok));
+  `TIC_CTX_ASSERT(a_decision_held, sync_held == (slot_sync_i && sync_armed_now && !sync_gap_ok))
 
-  a_stage_data_early :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !cmd_i.stage_we || cmd_i.stage_data == stage_data_past_q);
+  `TIC_CTX_ASSERT(a_stage_data_early, !cmd_i.stage_we || cmd_i.stage_data == stage_data_past_q)
 
-  a_busy_blocks_defer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trim_link_i.event_busy && defer_take));
+  `TIC_CTX_ASSERT(a_busy_blocks_defer, !(trim_link_i.event_busy && defer_take))
 
-  a_landing_finds_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !land_take || free_count != '0);
+  `TIC_CTX_ASSERT(a_landing_finds_bank, !land_take || free_count != '0)
 
-  a_sync_finds_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sync_take || free_count != '0);
+  `TIC_CTX_ASSERT(a_sync_finds_bank, !sync_take || free_count != '0)
 
-  a_land_has_pairs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !trim_link_i.land_now || trim_link_i.event_busy);
+  `TIC_CTX_ASSERT(a_land_has_pairs, !trim_link_i.land_now || trim_link_i.event_busy)
 
-  a_reset_not_on_sync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cal_take && sync_take));
+  `TIC_CTX_ASSERT(a_reset_not_on_sync, !(cal_take && sync_take))
 
-  a_reset_not_on_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cal_take && commit));
+  `TIC_CTX_ASSERT(a_reset_not_on_commit, !(cal_take && commit))
 
-  a_pending_reset_idles_trim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !cal_pending_q || !(trim_link_i.event_busy || trim_link_i.land_now));
+  `TIC_CTX_ASSERT(a_pending_reset_idles_trim,
+                  !cal_pending_q || !(trim_link_i.event_busy || trim_link_i.land_now))
 
-  a_mode_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_copy_q == {MODE_COPIES{mode_q}});
+  `TIC_CTX_ASSERT(a_mode_copies, mode_copy_q == {MODE_COPIES{mode_q}})
 
-  a_loop_field :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !loop_write_i.valid || loop_write_i.field != FIELD_ESQ);
+  `TIC_CTX_ASSERT(a_loop_field, !loop_write_i.valid || loop_write_i.field != FIELD_ESQ)
 
   // X checks have no meaning in a two-state proof.
 `ifndef FORMAL
-  a_slot_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {slot_valid_i, slot_sync_i, frame_sync_i, slot_ctrl_o, epoch_o}
-  ));
+  `TIC_CTX_ASSERT(a_slot_known, !$isunknown({slot_valid_i, slot_sync_i, frame_sync_i, slot_ctrl_o,
+                                             epoch_o}))
 
-  a_command_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {
-        cmd_i.stage_we,
-        cmd_i.apply_req,
-        cmd_i.switch_req,
-        cmd_i.cal_reset_req,
-        loop_write_i.valid,
-        loop_commit_i,
-        trim_next_i.event_busy,
-        trim_next_i.land_now
-      }
-  ));
+  `TIC_CTX_ASSERT(a_command_known, !$isunknown({cmd_i.stage_we, cmd_i.apply_req, cmd_i.switch_req,
+                                                cmd_i.cal_reset_req, loop_write_i.valid,
+                                                loop_commit_i, trim_next_i.event_busy,
+                                                trim_next_i.land_now}))
 `endif
+
+  `undef TIC_CTX_ASSERT
 `endif
 
 endmodule
