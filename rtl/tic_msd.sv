@@ -240,24 +240,16 @@ module tic_msd
   );
 
   // TAP PAIRS
-  sample_t [LANES-1:0][LAGS-1:0] tap_partner;
   sample_t [LANES-1:0][SUM_LAGS-1:0] sum_partner;
 
-  tic_msd_pairs u_pairs (
+  tic_msd_pairs #(
+      .PAIR_LAGS(SUM_LAGS)
+  ) u_pairs (
       .z_i      (tap_i.data),
       .prev_i   (cur_z_q),
       .mode_i   (tap_i.meta.ctrl.mode),
-      .partner_o(tap_partner)
+      .partner_o(sum_partner)
   );
-
-  logic [LANES-1:0] unused_partner;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      sum_partner[lane] = tap_partner[lane][SUM_LAGS-1:0];
-      unused_partner[lane] = ^tap_partner[lane][LAGS-1:SUM_LAGS];
-    end
-  end
 
   // WINDOW SUMS
   tic_msd_sums u_sums (

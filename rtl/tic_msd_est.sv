@@ -56,11 +56,6 @@ module tic_msd_est
     mode_e             mode;
   } flags_t;
 
-  // Group of a logical lane in a mode
-  function automatic logic lane_group(input int unsigned lane, input mode_e mode);
-    return mode == MODE_DUAL && lane >= HALF_LANES;
-  endfunction
-
   // DELAY
   // Slot n leaves the delay at edge n + LATENCY + DELAY_STAGES.
   flags_t              flags_in;
@@ -179,7 +174,7 @@ module tic_msd_est
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_select
     select_t select_new;
 
-    assign select_new = term_block_q[lane_group(lane, term_flags_q.mode)] ? '0 : beta_select;
+    assign select_new = term_block_q[lane_group(term_flags_q.mode, lane)] ? '0 : beta_select;
 
     for (genvar lag = 0; lag < LAGS; lag++) begin : gen_lag
       tic_copy_reg #(
@@ -311,9 +306,9 @@ module tic_msd_est
     logic commit;
     logic restore;
 
-    assign term_recursive = !term_block_q[lane_group(lane, term_flags_q.mode)];
-    assign early_group = lane_group(lane, term_flags_q.mode);
-    assign acc_group = lane_group(lane, acc_flags_q.mode);
+    assign early_group = lane_group(term_flags_q.mode, lane);
+    assign term_recursive = !term_block_q[early_group];
+    assign acc_group = lane_group(acc_flags_q.mode, lane);
     assign commit = decision_i.decide && decision_i.pass[acc_group];
     assign restore = decision_i.decide && !decision_i.pass[acc_group];
 

@@ -1,11 +1,13 @@
 // Partner samples of the lag-L pairs that end on each channel of one slot.
 module tic_msd_pairs
   import tic_pkg::*;
-(
-    input  sample_t [LANES-1:0]           z_i,       // slot n
-    input  sample_t [LANES-1:0]           prev_i,    // slot n - 1
-    input  mode_e                         mode_i,    // of slot n
-    output sample_t [LANES-1:0][LAGS-1:0] partner_o
+#(
+    parameter int unsigned PAIR_LAGS = LAGS  // lags 1 to PAIR_LAGS
+) (
+    input  sample_t [LANES-1:0]                z_i,       // slot n
+    input  sample_t [LANES-1:0]                prev_i,    // slot n - 1
+    input  mode_e                              mode_i,    // of slot n
+    output sample_t [LANES-1:0][PAIR_LAGS-1:0] partner_o
 );
 
   logic unused_prev;
@@ -14,7 +16,7 @@ module tic_msd_pairs
   // Lane c - L of the same slot, or for a wrap pair lane c - L + K of the previous slot. K follows
   // the mode of slot n.
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-    for (genvar lag = 0; lag < LAGS; lag++) begin : gen_lag
+    for (genvar lag = 0; lag < PAIR_LAGS; lag++) begin : gen_lag
       localparam int unsigned DISTANCE = lag + 1;
 
       if (lane % HALF_LANES >= DISTANCE) begin : gen_inside

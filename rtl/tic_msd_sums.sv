@@ -36,29 +36,44 @@ module tic_msd_sums
   typedef logic [WSUM_W-1:0] wsum_t;
 
   // SAMPLE TERMS
+  // The square is taken of the magnitude of the difference, which is below 2^16, so an unsigned
+  // 16-bit squarer does the work. ABC's speed script stopped on an internal assertion while mapping
+  // the signed 17-bit squarers of the large build.
   localparam int unsigned DIFF_W = SAMPLE_W + 1;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [SAMPLE_W-1:0] magnitude_t;
 
-  logic  [LANES-1:0][POWER_SQ_W-1:0]                power_q;
-  diff_t [LANES-1:0][  SUM_LAGS-1:0]                diff_q;
-  logic  [LANES-1:0][  SUM_LAGS-1:0][DIFF_SQ_W-1:0] diff_sq_q;
+  logic       [LANES-1:0][POWER_SQ_W-1:0]                power_q;
+  diff_t      [LANES-1:0][  SUM_LAGS-1:0]                forward;  // z[c] - z[c-L]
+  diff_t      [LANES-1:0][  SUM_LAGS-1:0]                backward;  // z[c-L] - z[c]
+  magnitude_t [LANES-1:0][  SUM_LAGS-1:0]                magnitude_q;
+  logic       [LANES-1:0][  SUM_LAGS-1:0][DIFF_SQ_W-1:0] diff_sq_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lag = 0; lag < SUM_LAGS; lag++) begin
+        forward[lane][lag]  = DIFF_W'(tap_z_i[lane]) - DIFF_W'(tap_partner_i[lane][lag]);
+        backward[lane][lag] = DIFF_W'(tap_partner_i[lane][lag]) - DIFF_W'(tap_z_i[lane]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       power_q[lane] <= POWER_SQ_W'(tap_z_i[lane] * tap_z_i[lane]);
       for (int unsigned lag = 0; lag < SUM_LAGS; lag++) begin
-        diff_q[lane][lag] <= DIFF_W'(tap_z_i[lane]) - DIFF_W'(tap_partner_i[lane][lag]);
+        magnitude_q[lane][lag] <= forward[lane][lag][DIFF_W-1] ?
+            magnitude_t'(backward[lane][lag]) : magnitude_t'(forward[lane][lag]);
       end
     end
   end
 
-  // The difference of two 16-bit samples is at most 2^16 - 1 in magnitude, so its square fits in
-  // DIFF_SQ_W bits.
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned lag = 0; lag < SUM_LAGS; lag++) begin
-        diff_sq_q[lane][lag] <= DIFF_SQ_W'(diff_q[lane][lag] * diff_q[lane][lag]);
+        diff_sq_q[lane][lag] <=
+            DIFF_SQ_W'(magnitude_q[lane][lag]) * DIFF_SQ_W'(magnitude_q[lane][lag]);
       end
     end
   end
@@ -231,8 +246,8 @@ module tic_msd_sums
   `TIC_MSD_SUMS_ASSERT(a_flags_known, !$isunknown({first_i, last_i, clip_i}))
   `TIC_MSD_SUMS_ASSERT(a_first_not_last, !(first_i && last_i))
   `TIC_MSD_SUMS_ASSERT(a_group_out_held, !group_flags.last |=> $stable(group_out_q))
-  `TIC_MSD_SUMS_ASSERT(a_lane_out_held, !last_i |=> $stable(lane_sum_out_q) && $stable
-                                        (lane_sq_sum_out_q))
+  `TIC_MSD_SUMS_ASSERT(a_lane_sum_held, !last_i |=> $stable(lane_sum_out_q))
+  `TIC_MSD_SUMS_ASSERT(a_lane_square_held, !last_i |=> $stable(lane_sq_sum_out_q))
 
   `undef TIC_MSD_SUMS_ASSERT
 `endif

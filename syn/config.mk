@@ -20,11 +20,6 @@ export SDC_FILE = $(TIC_ROOT)/syn/constraints.sdc
 # The flow's own abc run maps the gates to the library, so the generic abc step inside synth is
 # skipped to save run time.
 export SYNTH_ARGS = -noabc
-# ABC's speed script stops on an internal assertion in tic_msd_sums of the large build, so a large
-# build that holds tic_msd is mapped with the area script.
-ifneq ($(filter tic_msd_large tic_top_large,$(TIC_NAME)),)
-export ABC_AREA = 1
-endif
 export ADDER_MAP_FILE :=
 export CORNER = WC
 export CORNERS = WC BC
