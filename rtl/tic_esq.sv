@@ -7,6 +7,11 @@ module tic_esq
     output esq_t  esq_o    // skew_i of the previous cycle
 );
 
+`ifndef SYNTHESIS
+  `define TIC_ESQ_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) (prop));
+`endif
+
   localparam int unsigned SQUARE_W = 2 * SKEW_W;
   localparam logic [SQUARE_W-1:0] HALF_LSB = 1 << (ESQ_SHIFT - 1);
 
@@ -20,5 +25,13 @@ module tic_esq
   // ROUND HALF UP
   // The largest square is 2^30, so the rounded value fits ESQ_W bits after the shift.
   assign esq_o = ESQ_W'((square_q + HALF_LSB) >> ESQ_SHIFT);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The unit has no reset, so the check starts with the second edge.
+  `TIC_ESQ_ASSERT(a_half_square, 1'b1 ##1 1'b1 |-> esq_o == skew_square($past(skew_i)))
+
+  `undef TIC_ESQ_ASSERT
+`endif
 
 endmodule

@@ -172,10 +172,6 @@ module tic_solve
   logic done_q;
 
   // GROUP GEOMETRY
-  function automatic logic group_of(logic dual, lane_idx_t lane);
-    return dual && lane[LANE_W-1];
-  endfunction
-
   function automatic lane_idx_t lane_of(logic dual, lane_idx_t reference, cursor_t cursor);
     lane_idx_t lane_mask = dual ? MASK_DUAL : MASK_SINGLE;
     lane_idx_t channel = (reference + lane_idx_t'(1) + cursor.index) & lane_mask;
@@ -325,7 +321,7 @@ module tic_solve
 
   assign root_valid  = root_out_valid && root_tag[LANE_W] == pass_q;
   assign root_lane   = root_tag[LANE_W-1:0];
-  assign root_group  = group_of(dual_q, root_lane);
+  assign root_group  = lane_group(mode_e'(dual_q), int'(root_lane));
   assign root_prefix = prefix_q[root_group] + PREFIX_W'(root);
   assign root_is_ref = (root_lane & mask) == ref_q;
 
@@ -363,7 +359,7 @@ module tic_solve
   assign div_last_group = !dual_q || div_cursor_q.group || !solved_q[1];
   assign div_last_index = div_cursor_q.index == mask - lane_idx_t'(1);
   assign next_lane      = lane_of(dual_q, ref_q, div_cursor_q);
-  assign next_group     = group_of(dual_q, next_lane);
+  assign next_group     = lane_group(mode_e'(dual_q), int'(next_lane));
   assign next_ready     = div_batch_q == BATCH_SKEW || ready_q[next_lane];
   assign load           = !issue_q.valid || !track_div_i.valid;
 
@@ -562,7 +558,7 @@ module tic_solve
     return base;
   endfunction
 
-  assign check_group = group_of(dual_q, check_lane_q);
+  assign check_group = lane_group(mode_e'(dual_q), int'(check_lane_q));
 
   always_ff @(posedge clk_i) begin
     if (req_i.start) begin
@@ -616,6 +612,8 @@ module tic_solve
   `define TIC_SOLVE_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
+  localparam int unsigned DIV_LATENCY = DIV_QUO_W / 2 + 1;  // as in tic_div
+
   acc_t [LANES-1:0] msd_lag1;
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -635,6 +633,8 @@ module tic_solve
   `TIC_SOLVE_ASSERT(a_codes_counted, check_valid_q |-> codes_left_q != '0)
   `TIC_SOLVE_ASSERT(a_estimate_fits,
                     solve_resp && resp_tag.batch == BATCH_SKEW |-> !div_resp.saturated)
+  `TIC_SOLVE_ASSERT(a_answer_in_divide, solve_resp |-> phase_q == PHASE_DIVIDE)
+  `TIC_SOLVE_ASSERT(a_track_answered, track_div_i.valid |-> ##(DIV_LATENCY) track_div_o.valid)
   `TIC_SOLVE_ASSERT(a_ready_before_issue,
                     next_op.valid && div_batch_q == BATCH_CODE |-> ready_q[next_lane])
 

@@ -18,6 +18,11 @@ module tic_trim
     output logic                     trim_update_o
 );
 
+`ifndef SYNTHESIS
+  `define TIC_TRIM_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   localparam int unsigned PREP_W = $clog2(TRIM_PREP + 1);
   localparam logic [PREP_W-1:0] PREP_LOAD = PREP_W'(TRIM_PREP - 1);
 
@@ -652,103 +657,68 @@ module tic_trim
     end
   end
 
-  a_landing_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !land_now || slot_count_q == land_slot_q);
+  `TIC_TRIM_ASSERT(a_landing_slot, !land_now || slot_count_q == land_slot_q)
 
-  a_switch_land_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_land == switch_land_expected);
+  `TIC_TRIM_ASSERT(a_switch_land_slot, switch_land == switch_land_expected)
 
-  a_pending_reset_cancels :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctx_link_i.cal_pending && !ctx_link_i.cal_take |=> !busy_q);
+  `TIC_TRIM_ASSERT(a_pending_reset_cancels,
+                   ctx_link_i.cal_pending && !ctx_link_i.cal_take |=> !busy_q)
 
   // Strobes on consecutive slots are legal only when the second is a switch or calibration reset.
-  a_update_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(update_past_q && trim_update_o) || ctx_link_i.switch_take || ctx_link_i.cal_take);
+  `TIC_TRIM_ASSERT(
+      a_update_pulse,
+      !(update_past_q && trim_update_o) || ctx_link_i.switch_take || ctx_link_i.cal_take)
 
-  a_codes_change_on_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) code_out_d == code_out_q || update_d);
+  `TIC_TRIM_ASSERT(a_codes_change_on_strobe, code_out_d == code_out_q || update_d)
 
-  a_strobe_decided_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe == event_strobe_now);
+  `TIC_TRIM_ASSERT(a_strobe_decided_ahead, event_strobe == event_strobe_now)
 
-  a_landing_decided_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    land_now == (busy && strobed_q && land_count_q == '0));
+  `TIC_TRIM_ASSERT(a_landing_decided_ahead, land_now == (busy && strobed_q && land_count_q == '0))
 
-  a_update_is_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trim_update_o == (flagged_strobe || event_strobe));
+  `TIC_TRIM_ASSERT(a_update_is_strobe, trim_update_o == (flagged_strobe || event_strobe))
 
-  a_pairs_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe |-> prep_done);
+  `TIC_TRIM_ASSERT(a_pairs_ready, event_strobe |-> prep_done)
 
-  a_pairs_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    busy && strobed_q && mask_q != '0 |-> prep_done);
+  `TIC_TRIM_ASSERT(a_pairs_held, busy && strobed_q && mask_q != '0 |-> prep_done)
 
-  a_reference_code_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) event_strobe && auto_q |-> ref_code_kept);
+  `TIC_TRIM_ASSERT(a_reference_code_kept, event_strobe && auto_q |-> ref_code_kept)
 
-  a_auto_one_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(auto_event_i.acquire && auto_event_i.track));
+  `TIC_TRIM_ASSERT(a_auto_one_request, !(auto_event_i.acquire && auto_event_i.track))
 
-  a_auto_not_with_move :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(auto_load && move_accept));
+  `TIC_TRIM_ASSERT(a_auto_not_with_move, !(auto_load && move_accept))
 
   // Operands are loaded only while no event needs the held pairs after this slot.
-  a_pairs_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !busy || land_now);
+  `TIC_TRIM_ASSERT(a_pairs_free, accept |-> !busy || land_now)
 
-  a_auto_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) auto_start_q |-> !busy_q);
+  `TIC_TRIM_ASSERT(a_auto_start_idle, auto_start_q |-> !busy_q)
 
-  a_event_not_learning :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    event_start |-> (learn_we & start_mask) == '0);
+  `TIC_TRIM_ASSERT(a_event_not_learning, event_start |-> (learn_we & start_mask) == '0)
 
-  a_next_mask_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trim_next_o.land_mask == (strobed_d ? mask_d : '0));
+  `TIC_TRIM_ASSERT(a_next_mask_held, trim_next_o.land_mask == (strobed_d ? mask_d : '0))
 
-  a_strobed_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !strobed_q || busy_q);
+  `TIC_TRIM_ASSERT(a_strobed_busy, !strobed_q || busy_q)
 
   for (genvar m = 0; m < MODES; m++) begin : g_mode_assert
     for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
-      a_step_range :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) step_q[m][l] >= STEP_LEARN_MIN);
+      `TIC_TRIM_ASSERT(a_step_range, step_q[m][l] >= STEP_LEARN_MIN)
     end
   end
 
-  a_mode_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mode == ctx_link_i.mode && step_mode == ctx_link_i.mode && learn_mode == ctx_link_i.mode);
+  `TIC_TRIM_ASSERT(
+      a_mode_copies,
+      mode == ctx_link_i.mode && step_mode == ctx_link_i.mode && learn_mode == ctx_link_i.mode)
 
-  a_settle_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_i.settle >= SETTLE_MIN && cmd_i.settle <= SETTLE_MAX);
+  `TIC_TRIM_ASSERT(a_settle_range, cmd_i.settle >= SETTLE_MIN && cmd_i.settle <= SETTLE_MAX)
 
   // X checks have no meaning in a two-state proof.
 `ifndef FORMAL
-  a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {
-        trim_update_o,
-        trim_code_o,
-        land_now,
-        unsettled,
-        busy,
-        move_refused,
-        switch_land,
-        auto_status_o.accepted,
-        auto_status_o.dropped,
-        auto_status_o.landed
-      }
-  ));
+  `TIC_TRIM_ASSERT(a_outputs_known, !$isunknown({trim_update_o, trim_code_o, land_now, unsettled,
+                                                 busy, move_refused, switch_land,
+                                                 auto_status_o.accepted, auto_status_o.dropped,
+                                                 auto_status_o.landed}))
 `endif
+
+  `undef TIC_TRIM_ASSERT
 `endif
 
 endmodule

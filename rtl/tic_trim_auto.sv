@@ -17,6 +17,11 @@ module tic_trim_auto
     output logic                    rail_o         // a tracking step stopped at a rail
 );
 
+`ifndef SYNTHESIS
+  `define TIC_TRIM_AUTO_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   typedef logic [SKEW_W-1:0] size_t;
 
   logic      [LANES-1:0] in_group;
@@ -27,7 +32,6 @@ module tic_trim_auto
   logic      [LANES-1:0] at_rail;
   logic      [LANES-1:0] track_move;
   lane_idx_t             ref_offset;
-  logic      [LANES-1:0] group_of;
 
   // REFERENCE OF EACH GROUP
   // ref is EST_REF modulo K, so the dual mode drops the top index bit.
@@ -37,10 +41,9 @@ module tic_trim_auto
       ref_offset[LANE_W-1] = 1'b0;
     end
     for (int l = 0; l < LANES; l++) begin
-      group_of[l] = mode_next_i == MODE_DUAL && l >= HALF_LANES;
-      in_group[l] = auto_event_i.groups[group_of[l]];
+      in_group[l] = auto_event_i.groups[lane_group(mode_next_i, l)];
       if (mode_next_i == MODE_DUAL) begin
-        is_ref[l] = lane_idx_t'(l) == {group_of[l], ref_offset[LANE_W-2:0]};
+        is_ref[l] = lane_idx_t'(l) == {lane_group(mode_next_i, l), ref_offset[LANE_W-2:0]};
       end else begin
         is_ref[l] = lane_idx_t'(l) == ref_offset;
       end
@@ -123,18 +126,17 @@ module tic_trim_auto
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
-    a_beyond_threshold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beyond[l] == (magnitude[l] > COMPARE_W'(auto_event_i.threshold)));
+    `TIC_TRIM_AUTO_ASSERT(a_beyond_threshold,
+                          beyond[l] == (magnitude[l] > COMPARE_W'(auto_event_i.threshold)))
 
-    a_reference_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_o && is_ref[l] |-> !mask_o[l] && code_o[l] == code_next_i[l]);
+    `TIC_TRIM_AUTO_ASSERT(a_reference_kept,
+                          request_o && is_ref[l] |-> !mask_o[l] && code_o[l] == code_next_i[l])
 
-    a_tracking_one_code :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      request_o && !auto_event_i.acquire |-> delta_o[l] inside {-1, 0, 1});
+    `TIC_TRIM_AUTO_ASSERT(a_tracking_one_code,
+                          request_o && !auto_event_i.acquire |-> delta_o[l] inside {-1, 0, 1})
   end
+
+  `undef TIC_TRIM_AUTO_ASSERT
 `endif
 
 endmodule

@@ -29,11 +29,16 @@ module tic_trim_learn
     output trim_step_t [ LANES-1:0] step_o
 );
 
+`ifndef SYNTHESIS
+  `define TIC_TRIM_LEARN_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   localparam int unsigned DIFF_W = SKEW_W + 1;  // v and x0
   localparam int unsigned TREND_W = DIFF_W + 1;
   localparam int unsigned START_W = TREND_W + 1;  // x0 + trend
-  localparam int unsigned OBS_W = START_W + 1;
-  localparam int unsigned LEARN_W = OBS_W + 1;
+  localparam int unsigned OBSERVED_W = START_W + 1;
+  localparam int unsigned LEARN_W = OBSERVED_W + 1;
   localparam logic signed [LEARN_W-1:0] LEARN_MIN = LEARN_W'(STEP_LEARN_MIN);
   localparam logic signed [LEARN_W-1:0] LEARN_MAX = LEARN_W'(65535);
   localparam int unsigned LIMIT_SHIFT = 3;  // trend bound is step / 8
@@ -41,7 +46,7 @@ module tic_trim_learn
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [TREND_W-1:0] trend_t;
   typedef logic signed [START_W-1:0] start_t;
-  typedef logic signed [OBS_W-1:0] obs_t;
+  typedef logic signed [OBSERVED_W-1:0] observed_t;
   typedef logic signed [LEARN_W-1:0] learn_t;
   typedef logic [7:0] period_t;
 
@@ -73,8 +78,8 @@ module tic_trim_learn
   diff_t        [ LANES-1:0]             relative;  // v(m)
   trend_t       [ LANES-1:0]             trend_new;
   start_t       [ LANES-1:0]             landed;  // x0(m) + trend
-  obs_t         [ LANES-1:0]             obs;
-  obs_t         [ LANES-1:0]             obs_scaled;
+  observed_t    [ LANES-1:0]             observed;
+  observed_t    [ LANES-1:0]             observed_scaled;
   learn_t       [ LANES-1:0]             learned;
   logic         [ LANES-1:0]             observe_hit;
   logic         [ LANES-1:0]             arm_ok;
@@ -90,10 +95,6 @@ module tic_trim_learn
       result[LANE_W-1] = group;
     end
     return result;
-  endfunction
-
-  function automatic logic lane_group(input mode_e mode, input int unsigned lane);
-    return mode == MODE_DUAL && lane >= HALF_LANES;
   endfunction
 
   // REFERENCE SKEWS
@@ -130,12 +131,13 @@ module tic_trim_learn
 
       // The observation takes off the trend from before the event. A period that ends between the
       // landing and the observation would otherwise put the landing step itself into the trend.
-      obs[l] = obs_t'(skew_i[l]) - obs_t'(ref_skew_q[lane_group(mode_i, l)]) - obs_t'(base_q[l]);
-      obs_scaled[l] = obs[l] >>> shift_i;
+      observed[l] = observed_t'(skew_i[l]) - observed_t'(ref_skew_q[lane_group(mode_i, l)]) -
+          observed_t'(base_q[l]);
+      observed_scaled[l] = observed[l] >>> shift_i;
       if (up_q[l]) begin
-        learned[l] = learn_t'(step_i[l]) - learn_t'(obs_scaled[l]);
+        learned[l] = learn_t'(step_i[l]) - learn_t'(observed_scaled[l]);
       end else begin
-        learned[l] = learn_t'(step_i[l]) + learn_t'(obs_scaled[l]);
+        learned[l] = learn_t'(step_i[l]) + learn_t'(observed_scaled[l]);
       end
       observe_hit[l] = lane_update[l] && state_q[l] == LEARN_OBSERVE &&
                        count_q[l] + 8'd1 >= period_i;
@@ -243,33 +245,31 @@ module tic_trim_learn
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_period_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !update_i || period_i != '0);
+  `TIC_TRIM_LEARN_ASSERT(a_period_set, !update_i || period_i != '0)
 
   // The reference skews taken a cycle ahead are those of the read point.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_assert
-    a_reference_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_i && (g == 0 || mode_i == MODE_DUAL) |->
-      ref_skew_q[g] == skew_i[ref_lane(
-        mode_i, update_ref_i, g[0]
-    )]);
+    lane_idx_t reference;
+    assign reference = ref_lane(mode_i, update_ref_i, g[0]);
+
+    `TIC_TRIM_LEARN_ASSERT(
+        a_reference_ahead,
+        update_i && (g == 0 || mode_i == MODE_DUAL) |-> ref_skew_q[g] == skew_i[reference])
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
-    a_learn_observed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_we_o[l] |-> state_q[l] == LEARN_OBSERVE && step_o[l] >= trim_step_t'(LEARN_MIN));
+    `TIC_TRIM_LEARN_ASSERT(
+        a_learn_observed,
+        step_we_o[l] |-> state_q[l] == LEARN_OBSERVE && step_o[l] >= trim_step_t'(LEARN_MIN))
 
-    a_armed_by_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[l] == LEARN_IDLE ##1 state_q[l] == LEARN_ARMED |-> $past(
-        event_i && track_i
-    ));
+    `TIC_TRIM_LEARN_ASSERT(
+        a_armed_by_step,
+        state_q[l] == LEARN_IDLE ##1 state_q[l] == LEARN_ARMED |-> $past(event_i && track_i))
   end
 
-  a_state_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({state_q, step_we_o}));
+  `TIC_TRIM_LEARN_ASSERT(a_state_known, !$isunknown({state_q, step_we_o}))
+
+  `undef TIC_TRIM_LEARN_ASSERT
 `endif
 
 endmodule

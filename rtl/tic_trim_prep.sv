@@ -14,6 +14,11 @@ module tic_trim_prep
     output logic                    done_o    // every lane's pair is held
 );
 
+`ifndef SYNTHESIS
+  `define TIC_TRIM_PREP_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+
   // Lane 0 of the operand registers is the multiplier's input, and every result enters at the top
   // lane of its register, so after LANES shifts lane l holds the pair of lane l. The first pair is
   // ready five edges after the start and the last LANES + 4 edges after it. The bases and code
@@ -134,23 +139,17 @@ module tic_trim_prep
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_lanes_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_count_q <= COUNT_ALL && issue_q <= COUNT_ALL);
+  esq_t top_esq_expected;  // e' of the top lane from its d'
 
-  a_one_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i ##1 !start_i [* (LANES + 3)] |=> done_o);
+  assign top_esq_expected = skew_square(skew_q[LANES-1]);
 
-  a_pair_consistent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> esq_q[LANES-1] == skew_square(
-      skew_q[LANES-1]
-  ));
+  `TIC_TRIM_PREP_ASSERT(a_lanes_in_order, done_count_q <= COUNT_ALL && issue_q <= COUNT_ALL)
+  `TIC_TRIM_PREP_ASSERT(a_one_pass, start_i ##1 !start_i [* (LANES + 3)] |=> done_o)
+  `TIC_TRIM_PREP_ASSERT(a_pair_consistent, done_o |-> esq_q[LANES-1] == top_esq_expected)
+  `TIC_TRIM_PREP_ASSERT(a_valid_known, !$isunknown({product_valid_q, skew_valid_q, square_valid_q}))
+  `TIC_TRIM_PREP_ASSERT(a_counts_known, !$isunknown({issue_q, done_count_q}))
 
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {issue_q, product_valid_q, skew_valid_q, square_valid_q, done_count_q}
-  ));
+  `undef TIC_TRIM_PREP_ASSERT
 `endif
 
 endmodule
