@@ -342,6 +342,8 @@ synth: $(addprefix synth-,$(BUILDS))
 $(addprefix synth-,$(BUILDS)): synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/sources.digest
+	$(PYTHON) scripts/unit_sources.py --digest $(RTL_F_$*) $(TOP) > $(SYNTH_DIR)/sources.digest.new
 	$(SYNTH_FLOW) synth
 	@dir=$(SYNTH_DIR); flow=$$dir/%/asap7/$(TOP)_$*/base; \
 	$(PYTHON) scripts/synth_area.py --top $(TOP) $${flow/\%/reports}/synth_stat.txt > $$dir/report.txt; \
@@ -357,6 +359,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	  grep -q "^== $$section" $$dir/report.txt || { echo "report of $* lacks $$section"; exit 1; }; \
 	done; \
 	grep -q "^worst slack max" $$dir/report.txt || { echo "report of $* lacks the worst slack"; exit 1; }; \
+	mv $$dir/sources.digest.new $$dir/sources.digest; \
 	echo "=== synth $* $(TOP): $$dir/report.txt"; cat $$dir/report.txt
 
 # ASSEMBLED TOPS
@@ -364,7 +367,8 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 # synthesized alone (make synth-<build> TOP=<unit>) and the top is assembled from their netlists. The
 # top itself is synthesized with every unit as a black box, and OpenSTA times it with the unit
 # netlists read beside it, so every path between units is timed against the top's own ports. A unit
-# netlist older than any file that the unit reads (scripts/unit_sources.py) is synthesized again.
+# is synthesized again unless its netlist was made from the same logic: the digest of every file that
+# the unit reads, with comments and whitespace removed (scripts/unit_sources.py), is kept beside it.
 # OpenSTA reads no parameter values on an instance, so the local parameters that yosys lists on the
 # black-box instances are removed. The units take no parameters, so nothing is lost.
 ASSEMBLED_UNITS := tic_rst_sync tic_ingest tic_offgain tic_fdcorr tic_out tic_msd tic_qual tic_calseq \
@@ -378,8 +382,8 @@ $(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
 	@for unit in $(ASSEMBLED_UNITS); do \
 	  netlist=$(call unit_results,$*,$${unit})/1_2_yosys.v; \
-	  sources=$$($(PYTHON) scripts/unit_sources.py $(RTL_F_$*) $${unit}) || exit 1; \
-	  if [ ! -f $$netlist ] || [ -n "$$(find $$sources -newer $$netlist -print -quit)" ]; then \
+	  digest=$$($(PYTHON) scripts/unit_sources.py --digest $(RTL_F_$*) $${unit}) || exit 1; \
+	  if [ ! -f $$netlist ] || [ "$$(cat $(BUILD)/synth/$*/$${unit}/sources.digest 2>/dev/null)" != "$$digest" ]; then \
 	    $(MAKE) --no-print-directory synth-$* TOP=$$unit > /dev/null \
 	      || { echo "synthesis of $$unit failed, see $(BUILD)/synth/$*/$$unit"; exit 1; }; \
 	  fi; \

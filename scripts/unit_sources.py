@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
-"""Print the RTL files that a unit's synthesis reads: its own module and every module or package it names."""
+"""Print the RTL files that a unit's synthesis reads: its own module and every module or package it names.
+
+With --digest, print one hash of those files with comments and whitespace runs removed, so a netlist
+can be matched to the logic it was synthesized from."""
 
 import argparse
+import hashlib
 import pathlib
 import re
 import sys
@@ -29,6 +33,7 @@ def main():
     parser.add_argument("--root", default=".", type=pathlib.Path)
     parser.add_argument("filelist", type=pathlib.Path)
     parser.add_argument("top")
+    parser.add_argument("--digest", action="store_true")
     args = parser.parse_args()
 
     texts = {}
@@ -51,6 +56,12 @@ def main():
             if path is not None and path not in needed:
                 needed.add(path)
                 pending.append(path)
+    if args.digest:
+        digest = hashlib.sha256()
+        for path in sorted(needed):
+            digest.update(f"{path.name}\n{' '.join(texts[path].split())}\n".encode())
+        print(digest.hexdigest())
+        return 0
     for path in sorted(needed):
         print(path)
     return 0
