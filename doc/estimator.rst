@@ -1483,11 +1483,95 @@ mean of the later ones. The worst spur after any corner, from ``scripts/run_test
 The large figures before the change come from budget runs that still read the registers, which moved
 them by a clock edge, so they differ from the plain runs by a few tenths of a dB.
 
-What is left after the corners is sampling error. The skew tracker also runs on the window that holds
-the start of a corner, and in large single seed 1 it leaves 0.0015 Ts RMS after corner 0 against
-0.00005 Ts at the baseline, which alone predicts -77.2 dBc. In large dual seed 1 it predicts -74.9 dBc
-for group 1 after corner 2. The worst small figure is the clipping corner, whose windows pass by
-design, and it is the same as before the change.
+What was left after the corners was sampling error. The skew tracker also ran on the window that holds
+the start of a corner, and in large single seed 1 it left 0.0015 Ts RMS after corner 0 against
+0.00005 Ts at the baseline, which alone predicts -77.2 dBc. In large dual seed 1 it predicted
+-74.9 dBc for group 1 after corner 2.
+
+We therefore let the tracker run one window late as well, once its gain shift has reached 4
+(Tracking in the interface specification). Each run keeps y(m) of its own window, and the next run
+of the group updates from it, so a window is taken only when the next one qualifies. At the reset
+settings the shift is 6 from the first run, so the tracker always runs late, and so it does in the
+drift tests (TRACK_INIT 4). The table compares the RTL before and after this change alone, on the
+same runs (``scripts/run_tests.sh --one <build> <test> 1``). The sampling error is the residual that
+the run prints at the end of each corner, the largest over the corners and groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst spur after a corner, before
+     - After
+     - Sampling error after a corner, before
+     - After
+   * - small ``cal_corners_single``
+     - -74.22 dBc (corner 3)
+     - -82.65 dBc (corner 2)
+     - 0.00439 Ts
+     - 0.00007 Ts
+   * - small ``cal_corners_dual``
+     - -70.35 dBc (corner 5)
+     - -70.22 dBc (corner 5)
+     - 0.00288 Ts
+     - 0.00037 Ts
+   * - large ``cal_corners_single``
+     - -75.97 dBc (corner 1)
+     - -81.28 dBc (corner 3)
+     - 0.00224 Ts
+     - 0.00020 Ts
+   * - large ``cal_corners_dual``
+     - -72.94 dBc (corner 2)
+     - -80.32 dBc (corner 2)
+     - 0.00195 Ts
+     - 0.00008 Ts
+
+The worst small dual figure is the clipping corner, whose windows pass by design, and its sampling
+error was not the cause before the change either.
+
+The RMSE and drift runs do not lose by the late runs. The RMS over groups and seeds at 2^17 frames of
+``cal_rmse_dual`` and ``cal_rmse_single`` (seeds 1 to 6 of the small build, 1 to 3 dual and 1 and 2
+single of the large build) is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Groups
+     - Eq. (15) RMSE, before
+     - After
+     - Residual, before
+     - After
+   * - 4
+     - 12
+     - 0.00924 Ts
+     - 0.00918 Ts
+     - 0.00450 Ts
+     - 0.00451 Ts
+   * - 8
+     - 6
+     - 0.00733 Ts
+     - 0.00729 Ts
+     - 0.00452 Ts
+     - 0.00437 Ts
+   * - 16
+     - 6
+     - 0.00638 Ts
+     - 0.00641 Ts
+     - 0.00422 Ts
+     - 0.00383 Ts
+   * - 32
+     - 2
+     - 0.01591 Ts
+     - 0.01439 Ts
+     - 0.01564 Ts
+     - 0.01422 Ts
+
+Single groups move both ways, the eq. (15) RMSE by 0.87 to 1.06 times and the residual by 0.46 to
+1.12 times its figure before. The drift runs (``track_drift_single`` 1 and 2 and ``track_drift_dual``
+1 and 2 of the small build, ``track_drift_single`` 1 of the large build) leave 0.00025 to 0.00035 Ts
+of lag against 0.00025 to 0.00034 Ts before, with bounds of 0.00045 to 0.00060 Ts. The extra window of
+delay adds one window to the loop's time constant, which is several tens of windows at the floor of
+these tests.
 
 Skew RMSE of the present design
 -------------------------------

@@ -9,7 +9,7 @@ module tic_calseq
     input  window_t                     window_i,
     input  qual_decision_t              decision_i,
     input  msd_state_t                  msd_i,
-    input  og_state_t                   og_i,
+    input  acc_t           [ LANES-1:0] power_i,        // W2 of the decided window
     input  og_result_t                  og_result_i,
     input  logic           [GROUPS-1:0] og_taken_i,
     input  ctx_status_t                 ctx_status_i,
@@ -30,7 +30,6 @@ module tic_calseq
 
   localparam int unsigned PHASE_W = 9;
   localparam int unsigned WRITES = 3 * LANES;
-  localparam int unsigned TRACK_COUNT_W = 16;
   localparam int unsigned PASS_W = 4;
   localparam int unsigned SETTLED_W = 8;
   localparam int unsigned LAND_DELAY = LATENCY - 1;  // landing slot until it reaches the tap
@@ -46,8 +45,6 @@ module tic_calseq
     PASS_COLLECT = 2'd0,  // block filling, solved on a window that completes it
     PASS_WAIT    = 2'd1   // event accepted, waiting for its landing
   } pass_state_e;
-
-  typedef logic [TRACK_COUNT_W-1:0] track_count_t;
 
   // SCHEDULE
   logic busy_q;
@@ -76,11 +73,6 @@ module tic_calseq
   pass_state_e [MODES-1:0][GROUPS-1:0] pass_state_q;
   logic [MODES-1:0][GROUPS-1:0][PASS_W-1:0] passes_q;
   logic [MODES-1:0][GROUPS-1:0][SETTLED_W-1:0] settled_q;
-  track_count_t [MODES-1:0][GROUPS-1:0] track_count_q;
-  logic [MODES-1:0][LANES-1:0][TRACK_FRAC-1:0] frac_q;
-  count_t [MODES-1:0][GROUPS-1:0] og_count_q;  // offset and gain loop runs
-  og_frac_t [MODES-1:0][LANES-1:0] offset_frac_q;
-  og_frac_t [MODES-1:0][LANES-1:0] gain_frac_q;
 
   // Landing to clear
   logic [LAND_DELAY-1:0] land_delay_q;
@@ -89,6 +81,7 @@ module tic_calseq
   logic [GROUPS-1:0] clear_q;
   logic [GROUPS-1:0] acquire_d;
   logic [GROUPS-1:0] acquire_q;
+  logic [GROUPS-1:0] acq_done;  // the last pass landed, the group enters TRACK
   logic [GROUPS-1:0] window_sum_q;  // the group is in TRACK and its bank sums each window
   logic [GROUPS-1:0] stale_q;  // C holds no fresh block yet, after a pass clear or its landing
   logic [GROUPS-1:0] settle_done;  // the last settled window, the first pass starts
@@ -115,18 +108,22 @@ module tic_calseq
   // Read-point decisions
   mode_e mode;
   logic [GROUPS-1:0] groups_present;
+  logic window_current;  // the window's generation and mode are the present ones
   logic run_ok;
   logic [GROUPS-1:0] decide_d;  // the group's window qualified and the plane may act on it
   logic [GROUPS-1:0] loops_d;
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
   logic [GROUPS-1:0][4:0] track_shift;
-  logic [4:0] track_prior_q;  // j, the windows of one acquisition block as a power of two
   logic [GROUPS-1:0] track_settled;  // the gain shift has reached TRACK_FLOOR
-  og_shift_t [GROUPS-1:0] offset_shift;
-  og_shift_t [GROUPS-1:0] gain_shift;
-  og_scale_t [GROUPS-1:0] offset_scale;
-  og_scale_t [GROUPS-1:0] gain_scale;
+  logic [LANES-1:0][TRACK_FRAC-1:0] track_frac;
+  count_t [GROUPS-1:0] og_count;
+
+  // Write-backs
+  lane_idx_t write_lane;
+  logic [1:0] write_kind;
+  logic write_group;
+  logic write_valid;
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -139,78 +136,8 @@ module tic_calseq
 
   assign cfg = window_i.cfg;
 
-  // The ended window's registers are held from its end through its schedule, so j is taken a cycle
-  // late and the read point starts from a register.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_prior_q <= '0;
-    end else begin
-      track_prior_q <= (cfg.block_log2 > cfg.window_log2) ? cfg.block_log2 - cfg.window_log2 : '0;
-    end
-  end
-
   assign mode = ctx_status_i.mode;
   assign groups_present = (mode == MODE_DUAL) ? '1 : GROUPS'(1);
-
-  // Group of a lane in a mode
-  function automatic logic lane_group(input mode_e lane_mode, input int unsigned lane);
-    return lane_mode == MODE_DUAL && lane >= HALF_LANES;
-  endfunction
-
-  // s = min(init + floor(log2(n + 2^j)), floor), j = max(b - w, 0)
-  function automatic logic [4:0] track_gain_shift(input track_count_t count, input logic [4:0] init,
-                                                  input logic [4:0] floor_shift,
-                                                  input logic [4:0] prior);
-    logic [TRACK_COUNT_W+1:0] next;
-    logic [5:0] shift;
-    next  = {2'b0, count} + ((TRACK_COUNT_W + 2)'(1) << prior);
-    shift = {1'b0, init};
-    for (int b = 1; b <= TRACK_COUNT_W + 1; b++) begin
-      if (next >= (TRACK_COUNT_W + 2)'(1) << b) begin
-        shift = {1'b0, init} + 6'(b);
-      end
-    end
-    return (shift > {1'b0, floor_shift}) ? floor_shift : shift[4:0];
-  endfunction
-
-  // Halvings l = bitlen(n + 1) - 1 of a loop count n
-  function automatic logic [4:0] og_halvings(input count_t count);
-    logic [COUNT_W:0] next;
-    logic [4:0] halvings;
-    next = {1'b0, count} + 1'b1;
-    halvings = '0;
-    for (int b = 1; b <= COUNT_W; b++) begin
-      if (next[b]) begin
-        halvings = 5'(b);
-      end
-    end
-    return halvings;
-  endfunction
-
-  // Loop shift max(shift, min(l, ramp))
-  function automatic og_shift_t og_ramp_shift(input count_t count, input logic [3:0] shift,
-                                              input logic [3:0] ramp);
-    logic [4:0] halvings;
-    logic [3:0] level;
-    halvings = og_halvings(count);
-    level = (halvings > {1'b0, ramp}) ? ramp : halvings[3:0];
-    return OG_SHIFT_W'((level > shift) ? level : shift);
-  endfunction
-
-  // Loop scale 512 - F, F being the 8 bits of n + 1 below its leading one while shift <= l < ramp
-  function automatic og_scale_t og_ramp_scale(input count_t count, input logic [3:0] shift,
-                                              input logic [3:0] ramp);
-    logic [COUNT_W:0] next;
-    logic [4:0] halvings;
-    logic [7:0] below;
-    next = {1'b0, count} + 1'b1;
-    halvings = og_halvings(count);
-    below = 8'({next, 8'd0} >> halvings);
-    if (halvings < {1'b0, shift} || halvings >= {1'b0, ramp}) begin
-      below = '0;
-    end
-    return og_scale_t'(1 << OG_SCALE_LOG2) - og_scale_t'(below);
-  endfunction
 
   // SCHEDULE COUNTER
   // The count starts at the window's done pulse and runs through the event cycle. A new window
@@ -250,7 +177,8 @@ module tic_calseq
     end
   end
 
-  assign run_ok = cfg.enable && !freeze_before_q && window_i.gen == gen_i && window_i.mode == mode;
+  assign window_current = window_i.gen == gen_i && window_i.mode == mode;
+  assign run_ok = cfg.enable && !freeze_before_q && window_current;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -261,13 +189,6 @@ module tic_calseq
                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1) << (cfg.window_log2 - 5'd1);
-      track_shift[g] =
-          track_gain_shift(track_count_q[mode][g], cfg.track_init, cfg.track_floor, track_prior_q);
-      track_settled[g] = track_shift[g] == cfg.track_floor;
-      offset_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
-      gain_shift[g] = og_ramp_shift(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
-      offset_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.offset_shift, cfg.og_ramp);
-      gain_scale[g] = og_ramp_scale(og_count_q[mode][g], cfg.gain_shift, cfg.og_ramp);
     end
   end
 
@@ -290,7 +211,7 @@ module tic_calseq
         loops_q <= loops_d;
         solve_q <= solve_d;
         track_q <= track_d;
-        live_q  <= window_i.gen == gen_i && window_i.mode == mode;
+        live_q  <= window_current;
         epoch_q <= epoch_i;
         mode_q  <= mode;
       end
@@ -299,42 +220,56 @@ module tic_calseq
 
   // UNIT REQUESTS
   always_comb begin
-    og_run_o              = '0;
-    og_run_o.run          = at_read && loops_d != '0;
-    og_run_o.groups       = loops_d;
-    og_run_o.mode         = mode;
-    og_run_o.offset_shift = offset_shift;
-    og_run_o.gain_shift   = gain_shift;
-    og_run_o.offset_scale = offset_scale;
-    og_run_o.gain_scale   = gain_scale;
-    og_run_o.offset_frac  = offset_frac_q[mode];
-    og_run_o.gain_frac    = gain_frac_q[mode];
+    solve_req            = '0;
+    solve_req.start      = at_read && solve_d != '0;
+    solve_req.groups     = solve_d;
+    solve_req.mode       = mode;
+    solve_req.recursive  = cfg.recursive;
+    solve_req.block_log2 = cfg.block_log2;
+    solve_req.sigma2     = cfg.sigma2;
+    solve_req.est_ref    = cfg.est_ref;
+    solve_req.code       = trim_status_i.code;
+    solve_req.step       = trim_status_i.step;
 
-    solve_req             = '0;
-    solve_req.start       = at_read && solve_d != '0;
-    solve_req.groups      = solve_d;
-    solve_req.mode        = mode;
-    solve_req.recursive   = cfg.recursive;
-    solve_req.block_log2  = cfg.block_log2;
-    solve_req.sigma2      = cfg.sigma2;
-    solve_req.est_ref     = cfg.est_ref;
-    solve_req.code        = trim_status_i.code;
-    solve_req.step        = trim_status_i.step;
-
-    track_req             = '0;
-    track_req.start       = at_read && track_d != '0;
-    track_req.groups      = track_d;
-    track_req.mode        = mode;
-    track_req.weight      = cfg.weight[mode];
-    track_req.filter      = cfg.filter[mode];
-    track_req.shift       = track_shift;
-    track_req.frac        = frac_q[mode];
+    track_req            = '0;
+    track_req.start      = at_read && track_d != '0;
+    track_req.groups     = track_d;
+    track_req.mode       = mode;
+    track_req.weight     = cfg.weight[mode];
+    track_req.filter     = cfg.filter[mode];
+    track_req.shift      = track_shift;
+    track_req.frac       = track_frac;
 
     for (int l = 0; l < LANES; l++) begin
       solve_req.skew[l] = ctx_status_i.work_set[l].skew;
       track_req.skew[l] = ctx_status_i.work_set[l].skew;
     end
   end
+
+  tic_loop_gains u_gains (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_point_i   (at_read),
+      .mode_i         (mode),
+      .cfg_i          (cfg),
+      .loops_i        (loops_d),
+      .track_i        (track_d),
+      .track_start_i  (acq_done),
+      .cal_take_i     (ctx_link_i.cal_take),
+      .write_valid_i  (loop_write_o.valid),
+      .write_field_i  (loop_write_o.field),
+      .write_lane_i   (write_lane),
+      .write_mode_i   (mode_q),
+      .offset_frac_i  (og_result_i.offset_frac),
+      .gain_frac_i    (og_result_i.gain_frac),
+      .gain_kept_i    (og_result_i.gain_kept),
+      .track_frac_i   (track_hold_q.frac),
+      .og_run_o       (og_run_o),
+      .track_shift_o  (track_shift),
+      .track_settled_o(track_settled),
+      .track_frac_o   (track_frac),
+      .og_count_o     (og_count)
+  );
 
   tic_solve u_solve (
       .clk_i      (clk_i),
@@ -347,14 +282,16 @@ module tic_calseq
   );
 
   tic_track u_track (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (track_req),
-      .msd_i   (msd_i),
-      .og_i    (og_i),
-      .result_o(track_result),
-      .div_o   (track_div_req),
-      .div_i   (track_div_resp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_point_i(at_read),
+      .gen_i       (gen_i),
+      .req_i       (track_req),
+      .msd_i       (msd_i.msd),
+      .power_i     (power_i),
+      .result_o    (track_result),
+      .div_o       (track_div_req),
+      .div_i       (track_div_resp)
   );
 
   // The results are held from their done pulse until the schedule uses them.
@@ -378,11 +315,6 @@ module tic_calseq
 
   // WRITE-BACKS
   // Offsets of every lane, then gains, then skews, one per cycle, each stored at the next edge.
-  lane_idx_t write_lane;
-  logic [1:0] write_kind;
-  logic write_group;
-  logic write_valid;
-
   assign write_kind  = (write_index < PHASE_W'(LANES)) ? 2'd0 :
                        (write_index < PHASE_W'(2 * LANES)) ? 2'd1 : 2'd2;
   assign write_lane = lane_idx_t'(write_index);
@@ -470,8 +402,6 @@ module tic_calseq
   end
 
   // CALIBRATION STATES
-  logic [GROUPS-1:0] acq_done;
-
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       acq_done[g] = auto_status_i.landed && auto_status_i.landed_acquire &&
@@ -483,16 +413,11 @@ module tic_calseq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= {(MODES * GROUPS) {CAL_SETTLE}};
-      pass_state_q  <= {(MODES * GROUPS) {PASS_COLLECT}};
-      passes_q      <= '0;
-      settled_q     <= '0;
-      track_count_q <= '0;
-      frac_q        <= '0;
-      og_count_q    <= '0;
-      offset_frac_q <= '0;
-      gain_frac_q   <= '0;
-      clear_q       <= '0;
+      state_q      <= {(MODES * GROUPS) {CAL_SETTLE}};
+      pass_state_q <= {(MODES * GROUPS) {PASS_COLLECT}};
+      passes_q     <= '0;
+      settled_q    <= '0;
+      clear_q      <= '0;
     end else begin
       clear_q <= clear_d;
 
@@ -509,12 +434,6 @@ module tic_calseq
               settled_q[mode][g] <= settled_q[mode][g] + 1'b1;
             end
           end
-          if (track_d[g] && track_count_q[mode][g] != '1) begin
-            track_count_q[mode][g] <= track_count_q[mode][g] + 1'b1;
-          end
-          if (loops_d[g] && og_count_q[mode][g] != '1) begin
-            og_count_q[mode][g] <= og_count_q[mode][g] + 1'b1;
-          end
         end
       end
 
@@ -525,22 +444,6 @@ module tic_calseq
         end
       end
 
-      // Tracker fractions go with the skew write-backs
-      if (writing && write_kind == 2'd2 && track_q[write_group] &&
-          track_hold_q.valid[write_group]) begin
-        frac_q[mode_q][write_lane] <= track_hold_q.frac[write_lane];
-      end
-
-      // Offset and gain fractions go with their write-backs, even where the port drops them. When
-      // Pm was zero the gain fractions stay as they are, so a calibration reset since the read
-      // point keeps them cleared.
-      if (loop_write_o.valid && write_kind == 2'd0) begin
-        offset_frac_q[mode_q][write_lane] <= og_result_i.offset_frac[write_lane];
-      end
-      if (loop_write_o.valid && write_kind == 2'd1 && !og_result_i.gain_kept[write_group]) begin
-        gain_frac_q[mode_q][write_lane] <= og_result_i.gain_frac[write_lane];
-      end
-
       // Landing of a pass
       if (auto_status_i.landed && auto_status_i.landed_acquire) begin
         for (int g = 0; g < GROUPS; g++) begin
@@ -549,8 +452,7 @@ module tic_calseq
             pass_state_q[mode][g] <= PASS_COLLECT;
             passes_q[mode][g]     <= passes_q[mode][g] + 1'b1;
             if (acq_done[g]) begin
-              state_q[mode][g]       <= CAL_TRACK;
-              track_count_q[mode][g] <= '0;
+              state_q[mode][g] <= CAL_TRACK;
             end
           end
         end
@@ -568,16 +470,11 @@ module tic_calseq
       // A calibration reset starts the running mode over.
       if (ctx_link_i.cal_take) begin
         for (int g = 0; g < GROUPS; g++) begin
-          state_q[mode][g]       <= CAL_SETTLE;
-          pass_state_q[mode][g]  <= PASS_COLLECT;
-          passes_q[mode][g]      <= '0;
-          settled_q[mode][g]     <= '0;
-          track_count_q[mode][g] <= '0;
-          og_count_q[mode][g]    <= '0;
+          state_q[mode][g]      <= CAL_SETTLE;
+          pass_state_q[mode][g] <= PASS_COLLECT;
+          passes_q[mode][g]     <= '0;
+          settled_q[mode][g]    <= '0;
         end
-        frac_q[mode]        <= '0;
-        offset_frac_q[mode] <= '0;
-        gain_frac_q[mode]   <= '0;
       end
     end
   end
@@ -712,7 +609,7 @@ module tic_calseq
       acq_est_q <= '0;
     end else if (at_event) begin
       for (int l = 0; l < LANES; l++) begin
-        if (solve_q[lane_group(mode_q, l)] && solve_hold_q.valid[lane_group(mode_q, l)]) begin
+        if (acquire_ready[lane_group(mode_q, l)]) begin
           acq_est_q[l] <= solve_hold_q.estimate[l];
         end
       end
@@ -729,10 +626,10 @@ module tic_calseq
     status_o.passes    = passes_q[mode];
     status_o.clamps    = clamps_q;
     status_o.acq_est   = acq_est_q;
-    status_o.est_range = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.range) != '0;
-    status_o.rail      = at_event && (solve_q & solve_hold_q.valid & solve_hold_q.rail) != '0;
+    status_o.est_range = at_event && (acquire_ready & solve_hold_q.range) != '0;
+    status_o.rail      = at_event && (acquire_ready & solve_hold_q.rail) != '0;
     status_o.acq_done  = acq_done != '0;
-    status_o.og_count  = og_count_q[mode];
+    status_o.og_count  = og_count;
   end
 
   // ASSERTIONS

@@ -612,7 +612,7 @@ package tic_pkg;
   // Tracker result, done high for one cycle no later than the cycle after edge E + CAL_WRITE + 2M - 8
   typedef struct packed {
     logic                                   done;
-    logic [GROUPS-1:0]                      valid;  // an update was made (SP and SC_1 not zero)
+    logic [GROUPS-1:0]                      valid;  // an update was made
     skew_t [LANES-1:0]                      skew;
     logic [LANES-1:0][TRACK_FRAC-1:0]       frac;
   } track_result_t;

@@ -37,6 +37,7 @@ rtl/tic_solve.sv
 rtl/tic_track_error.sv
 rtl/tic_track_ring.sv
 rtl/tic_track.sv
+rtl/tic_loop_gains.sv
 rtl/tic_calseq.sv
 rtl/tic_ctx_ring.sv
 rtl/tic_ctx.sv

@@ -76,7 +76,6 @@ module tic_top
   msd_ctrl_t                    msd_ctrl;
   og_state_t                    og_snapshot;
   acc_t            [ LANES-1:0] window_power;
-  og_state_t                    track_og;
   og_run_t                      og_run;
   og_result_t                   og_result;
   logic            [GROUPS-1:0] og_taken;
@@ -128,11 +127,6 @@ module tic_top
       .window_power_o(window_power),
       .result_o      (og_result)
   );
-
-  // TRACKER POWER
-  // The tracker takes W2 of the window that C sums and reads no mean.
-  assign track_og.mean  = '0;
-  assign track_og.power = window_power;
 
   tic_fdcorr u_fdcorr (
       .clk_i  (clk_i),
@@ -187,7 +181,7 @@ module tic_top
       .window_i     (window),
       .decision_i   (decision),
       .msd_i        (msd_state),
-      .og_i         (track_og),
+      .power_i      (window_power),
       .og_result_i  (og_result),
       .og_taken_i   (og_taken),
       .ctx_status_i (ctx_status),

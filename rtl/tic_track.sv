@@ -1,15 +1,17 @@
-// Closed-loop skew tracker on the committed MSD and power state, one update per qualified window.
+// Closed-loop skew tracker on the committed window sums, one run per qualified window.
 module tic_track
   import tic_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  track_req_t    req_i,
-    input  msd_state_t    msd_i,
-    input  og_state_t     og_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic read_point_i,  // every read point, with or without a start
+    input gen_t gen_i,
+    input track_req_t req_i,
+    input acc_t [LANES-1:0][LAGS-1:0] msd_i,  // committed C_1 to C_3
+    input acc_t [LANES-1:0] power_i,  // W2 of the decided window
     output track_result_t result_o,
-    output div_req_t      div_o,
-    input  div_resp_t     div_i
+    output div_req_t div_o,
+    input div_resp_t div_i
 );
 
   localparam int unsigned PAIRS = LANES / 2;  // first level of the group sums
@@ -27,6 +29,7 @@ module tic_track
   localparam int unsigned Y_SAT = 2 ** (DIV_QUO_W - 1) - 1;
   localparam lane_idx_t MASK_SINGLE = lane_idx_t'(LANES - 1);
   localparam lane_idx_t MASK_DUAL = lane_idx_t'(HALF_LANES - 1);
+  localparam logic [4:0] LATE_SHIFT = 5'd4;  // gains of 2^-4 and below
 
   typedef logic [HALF_SUM_W-1:0] half_sum_t;
   typedef logic [TOTAL_W-1:0] total_t;
@@ -47,63 +50,74 @@ module tic_track
   } tag_t;
 
   // Request
-  logic                                                       busy_q;
-  logic                                                       pass_q;  // toggles with every start
-  logic                                                       dual_q;
-  logic        [   GROUPS-1:0]                                groups_q;
-  track_coef_t [  WEIGHTS-1:0]                                weight_q;
-  lane_idx_t                                                  mask;
+  logic busy_q;
+  logic pass_q;  // toggles with every start
+  logic dual_q;
+  logic [GROUPS-1:0] present_q;  // groups asked for, in the mode
+  track_coef_t [WEIGHTS-1:0] weight_q;
+  lane_idx_t mask;
+
+  // Late runs
+  logic [GROUPS-1:0] present;
+  logic [GROUPS-1:0] late;
+  logic [GROUPS-1:0] take;
+  logic [GROUPS-1:0] late_q;  // the run's window waits
+  logic [GROUPS-1:0] take_q;  // the waiting window is taken
+  logic [GROUPS-1:0] waits_q;
+  logic [GROUPS-1:0] update;
+  gen_t gen_q;
+  logic gen_change;
 
   // Group sums
-  logic        [          5:0]                                norm_valid_q;
-  half_sum_t   [    PAIRS-1:0][        LAGS:0][          1:0] pair_q;  // C_1 to C_3 and P
-  half_sum_t   [ QUARTERS-1:0][        LAGS:0][          1:0] quarter_q;
-  half_sum_t   [   GROUPS-1:0][        LAGS:0][          1:0] group_half_q;
-  total_t      [   GROUPS-1:0][        LAGS:0]                group_total_q;
-  total_t      [   GROUPS-1:0][        LAGS:0]                total_q;  // of the running mode
-  length_t     [   GROUPS-1:0]                                shift_q;  // sh
-  length_t     [   GROUPS-1:0]                                shift1_q;  // sh1
-  logic        [   GROUPS-1:0]                                nonzero_q;
-  logic        [   GROUPS-1:0][      LAGS-1:0][DIV_NUM_W-1:0] kappa_num_q;
-  logic        [   GROUPS-1:0][ DIV_DEN_W-1:0]                power_den_q;  // SP >> sh
-  logic        [   GROUPS-1:0][ DIV_DEN_W-1:0]                msd_den_q;  // SC_1 >> sh1
-  logic        [   GROUPS-1:0][           5:0]                msd_shift_q;
-  logic        [   GROUPS-1:0]                                active_q;
-  logic                                                       begin_q;
+  logic [5:0] norm_valid_q;
+  half_sum_t [PAIRS-1:0][LAGS:0][1:0] pair_q;  // C_1 to C_3 and P
+  half_sum_t [QUARTERS-1:0][LAGS:0][1:0] quarter_q;
+  half_sum_t [GROUPS-1:0][LAGS:0][1:0] group_half_q;
+  total_t [GROUPS-1:0][LAGS:0] group_total_q;
+  total_t [GROUPS-1:0][LAGS:0] total_q;  // of the running mode
+  length_t [GROUPS-1:0] shift_q;  // sh
+  length_t [GROUPS-1:0] shift1_q;  // sh1
+  logic [GROUPS-1:0] nonzero_q;
+  logic [GROUPS-1:0][LAGS-1:0][DIV_NUM_W-1:0] kappa_num_q;
+  logic [GROUPS-1:0][DIV_DEN_W-1:0] power_den_q;  // SP >> sh
+  logic [GROUPS-1:0][DIV_DEN_W-1:0] msd_den_q;  // SC_1 >> sh1
+  logic [GROUPS-1:0][5:0] msd_shift_q;
+  logic [GROUPS-1:0] active_q;
+  logic begin_q;
 
   // Kappa divisions
-  logic                                                       kappa_issue_q;
-  logic                                                       kappa_group_q;
-  logic        [          1:0]                                kappa_lag_q;
-  logic        [   GROUPS-1:0][      LAGS-1:0][DIV_QUO_W-1:0] kappa_q;
-  logic        [   GROUPS-1:0][      LAGS-1:0]                kappa_ready_q;
-  div_req_t                                                   kappa_op;
+  logic kappa_issue_q;
+  logic kappa_group_q;
+  logic [1:0] kappa_lag_q;
+  logic [GROUPS-1:0][LAGS-1:0][DIV_QUO_W-1:0] kappa_q;
+  logic [GROUPS-1:0][LAGS-1:0] kappa_ready_q;
+  div_req_t kappa_op;
 
   // Channel stream
-  logic                                                       stream_run_q;
-  logic                                                       stream_group_q;
-  slot_t                                                      stream_slot_q;
-  logic                                                       stream_go;
-  logic                                                       slot_valid;
-  lane_idx_t                                                  slot_lane;
-  logic                                                       slot_emit;
-  lane_idx_t                                                  slot_target;
+  logic stream_run_q;
+  logic stream_group_q;
+  slot_t stream_slot_q;
+  logic stream_go;
+  logic slot_valid;
+  lane_idx_t slot_lane;
+  logic slot_emit;
+  lane_idx_t slot_target;
 
   // Divider
-  logic                                                       op_valid;
-  lane_idx_t                                                  op_lane;
-  logic                                                       op_negative;
-  logic        [DIV_NUM_W-1:0]                                op_num;
-  logic        [DIV_DEN_W-1:0]                                op_den;
-  tag_t                                                       resp_tag;
-  logic                                                       resp_valid;
-  logic                                                       y_valid;
-  y_t                                                         y_value;
+  logic op_valid;
+  lane_idx_t op_lane;
+  logic op_negative;
+  logic [DIV_NUM_W-1:0] op_num;
+  logic [DIV_DEN_W-1:0] op_den;
+  tag_t resp_tag;
+  logic resp_valid;
+  logic y_valid;
+  y_t y_value;
 
   // Result
-  logic                                                       ring_done;
-  skew_t       [    LANES-1:0]                                skew;
-  logic        [    LANES-1:0][TRACK_FRAC-1:0]                frac;
+  logic ring_done;
+  skew_t [LANES-1:0] skew;
+  logic [LANES-1:0][TRACK_FRAC-1:0] frac;
 
   function automatic length_t bitlen(total_t value);
     length_t length = '0;
@@ -118,11 +132,50 @@ module tic_track
   // REQUEST CAPTURE
   always_ff @(posedge clk_i) begin
     if (req_i.start) begin
-      dual_q   <= req_i.mode == MODE_DUAL;
-      groups_q <= req_i.groups;
+      dual_q <= req_i.mode == MODE_DUAL;
+      present_q <= present;
       weight_q <= req_i.weight;
     end
   end
+
+  // LATE RUNS
+  // From a gain of 2^-4 on, a run keeps y of its own window and updates from the y kept at the run
+  // before, so a window is taken only when the next read point runs the group too. Any change of
+  // the generation in between, which every restart, skew load and reference change makes, drops it.
+  assign present = req_i.mode == MODE_DUAL ? req_i.groups : {1'b0, req_i.groups[0]};
+  assign gen_change = gen_i != gen_q;
+  assign take = late & waits_q & ~{GROUPS{gen_change}};
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      late[g] = present[g] && req_i.shift[g] >= LATE_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q   <= '0;
+      late_q  <= '0;
+      take_q  <= '0;
+      waits_q <= '0;
+    end else begin
+      gen_q <= gen_i;
+      if (req_i.start) begin
+        late_q <= late;
+        take_q <= take;
+      end
+      if (gen_change) begin
+        waits_q <= '0;
+      end else if (read_point_i) begin
+        waits_q <= req_i.start ? late : '0;
+      end else if (begin_q) begin
+        waits_q <= waits_q & active_q;
+      end
+    end
+  end
+
+  // A late group is updated from the window that waited, any other from its own.
+  assign update = take_q | (active_q & ~late_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,8 +206,8 @@ module tic_track
       for (int unsigned k = 0; k <= LAGS; k++) begin
         acc_t first;
         acc_t second;
-        first  = k < LAGS ? msd_i.msd[2*p][k] : og_i.power[2*p];
-        second = k < LAGS ? msd_i.msd[2*p+1][k] : og_i.power[2*p+1];
+        first  = k < LAGS ? msd_i[2*p][k] : power_i[2*p];
+        second = k < LAGS ? msd_i[2*p+1][k] : power_i[2*p+1];
         for (int unsigned h = 0; h < 2; h++) begin
           pair_q[p][k][h] <= half_sum_t'(first[h*HALF_W+:HALF_W]) +
               half_sum_t'(second[h*HALF_W+:HALF_W]);
@@ -237,7 +290,7 @@ module tic_track
   end
 
   // ACTIVE GROUPS
-  // A group is updated when it was asked for and neither SP nor SC_1 is zero.
+  // y is found for a group that was asked for when neither SP nor SC_1 is zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -247,7 +300,7 @@ module tic_track
       if (req_i.start) begin
         active_q <= '0;
       end else if (norm_valid_q[5]) begin
-        active_q <= nonzero_q & (dual_q ? groups_q : {1'b0, groups_q[0]});
+        active_q <= nonzero_q & present_q;
       end
     end
   end
@@ -361,7 +414,7 @@ module tic_track
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .msd_i        (msd_i),
-      .og_i         (og_i),
+      .power_i      (power_i),
       .dual_i       (dual_q),
       .weight_i     (weight_q),
       .kappa_i      (kappa_q),
@@ -397,24 +450,31 @@ module tic_track
 
   // RING SOLVE AND UPDATE
   tic_track_ring u_ring (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (req_i.start),
-      .req_i    (req_i),
-      .begin_i  (begin_q),
-      .groups_i (active_q),
-      .y_valid_i(y_valid),
-      .y_lane_i (resp_tag.lane),
-      .y_i      (y_value),
-      .done_o   (ring_done),
-      .skew_o   (skew),
-      .frac_o   (frac)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (req_i.start),
+      .mode_i    (req_i.mode),
+      .filter_i  (req_i.filter),
+      .shift_i   (req_i.shift),
+      .skew_i    (req_i.skew),
+      .frac_i    (req_i.frac),
+      .late_i    (late),
+      .take_i    (take),
+      .begin_i   (begin_q),
+      .groups_i  (update),
+      .measured_i(active_q),
+      .y_valid_i (y_valid),
+      .y_lane_i  (resp_tag.lane),
+      .y_i       (y_value),
+      .done_o    (ring_done),
+      .skew_o    (skew),
+      .frac_o    (frac)
   );
 
   always_comb begin
     result_o       = '0;
     result_o.done  = ring_done && busy_q;
-    result_o.valid = active_q;
+    result_o.valid = update;
     result_o.skew  = skew;
     result_o.frac  = frac;
   end
@@ -435,8 +495,16 @@ module tic_track
   `TIC_TRACK_ASSERT(a_start_known, !$isunknown(req_i.start))
   `TIC_TRACK_ASSERT(a_start_when_idle, req_i.start |-> !busy_q || result_o.done)
   // Committed state read as it stood at the read point
-  `TIC_TRACK_ASSERT(a_state_stable_while_busy, busy_q && !result_o.done |-> $stable({msd_i.msd,
-                                                                                     og_i.power}))
+  `TIC_TRACK_ASSERT(a_state_stable_while_busy, busy_q && !result_o.done |-> $stable
+                                               ({msd_i, power_i}))
+  // Late runs
+  `TIC_TRACK_ASSERT(a_start_at_read_point, req_i.start |-> read_point_i)
+  // A window of an old generation does not run, so no run starts on a generation change.
+  `TIC_TRACK_ASSERT(a_start_in_generation, req_i.start |-> !gen_change)
+  `TIC_TRACK_ASSERT(a_change_drops, gen_change |=> waits_q == '0)
+  `TIC_TRACK_ASSERT(a_take_late, (take_q & ~late_q) == '0)
+  `TIC_TRACK_ASSERT(a_wait_measured, begin_q |=> (waits_q & ~active_q) == '0)
+  `TIC_TRACK_ASSERT(a_update_asked, result_o.done |-> (result_o.valid & ~present_q) == '0)
   `TIC_TRACK_ASSERT(a_response_known, !$isunknown(div_i.valid))
   `TIC_TRACK_ASSERT(a_kappa_before_stream, kappa_issue_q |-> !op_valid)
   `TIC_TRACK_ASSERT(a_done_pulse, result_o.done |=> !result_o.done)

@@ -4,8 +4,8 @@ module tic_track_error
 (
     input logic clk_i,
     input logic rst_ni,
-    input msd_state_t msd_i,
-    input og_state_t og_i,
+    input acc_t [LANES-1:0][LAGS-1:0] msd_i,
+    input acc_t [LANES-1:0] power_i,
     input logic dual_i,
     input track_coef_t [WEIGHTS-1:0] weight_i,
     input logic [GROUPS-1:0][LAGS-1:0][DIV_QUO_W-1:0] kappa_i,  // kL per group
@@ -171,8 +171,8 @@ module tic_track_error
   // FETCH
   always_ff @(posedge clk_i) begin
     fetch_slot_q  <= '{group: slot_group_i, emit: slot_emit_i, target: slot_target_i};
-    fetch_msd_q   <= msd_i.msd[slot_lane_i];
-    fetch_power_q <= og_i.power[slot_lane_i];
+    fetch_msd_q   <= msd_i[slot_lane_i];
+    fetch_power_q <= power_i[slot_lane_i];
   end
 
   // POWER PAIRS
@@ -322,7 +322,7 @@ module tic_track_error
 
   always_ff @(posedge clk_i) begin
     error_slot_q <= sum_slot_q;
-    error_q      <= full[FULL_W-1:WEIGHT_FRAC];
+    error_q      <= error_t'(full >>> WEIGHT_FRAC);
   end
 
   // NORMALIZATION
@@ -364,10 +364,6 @@ module tic_track_error
   assign op_negative_o = op_negative_q;
   assign op_num_o      = op_num_q;
   assign op_den_o      = op_den_q;
-
-  // Only the powers and MSDs of the stream lane are used here, and e keeps the integer bits.
-  logic unused_state;
-  assign unused_state = ^{msd_i.count, msd_i.valid, og_i.mean, full[WEIGHT_FRAC-1:0]};
 
   if (CHUNKS != 3) begin : gen_chunks_unexpected
     $error("tic_track_error: the kappa product sum expects three chunks");

@@ -2,18 +2,25 @@
 module tic_track_ring
   import tic_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        start_i,    // capture the request
-    input  track_req_t                                  req_i,
-    input  logic                                        begin_i,    // groups_i is known
-    input  logic        [   GROUPS-1:0]                 groups_i,   // groups to update
-    input  logic                                        y_valid_i,
-    input  lane_idx_t                                   y_lane_i,
-    input  logic signed [DIV_QUO_W-1:0]                 y_i,
-    output logic                                        done_o,     // pulse, every group written
-    output skew_t       [    LANES-1:0]                 skew_o,
-    output logic        [    LANES-1:0][TRACK_FRAC-1:0] frac_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,  // capture the request
+    input mode_e mode_i,
+    input track_coef_t [FILTER_TAPS-1:0] filter_i,
+    input logic [GROUPS-1:0][4:0] shift_i,  // s of each group
+    input skew_t [LANES-1:0] skew_i,
+    input logic [LANES-1:0][TRACK_FRAC-1:0] frac_i,
+    input logic [GROUPS-1:0] late_i,  // y of the run is kept
+    input logic [GROUPS-1:0] take_i,  // the kept y is used
+    input logic begin_i,  // groups_i is known
+    input logic [GROUPS-1:0] groups_i,  // groups to update
+    input logic [GROUPS-1:0] measured_i,  // groups whose y arrives
+    input logic y_valid_i,
+    input lane_idx_t y_lane_i,
+    input logic signed [DIV_QUO_W-1:0] y_i,
+    output logic done_o,  // pulse, every y in, every group written
+    output skew_t [LANES-1:0] skew_o,
+    output logic [LANES-1:0][TRACK_FRAC-1:0] frac_o
 );
 
   localparam int unsigned Y_W = DIV_QUO_W;  // y(m), signed
@@ -78,8 +85,14 @@ module tic_track_ring
   leak_t [GROUPS-1:0] leak_sum_q;
 
   // y store
-  y_t [LANES-1:0] y_q;
-  logic [LANES-1:0] ready_q;
+  y_t [LANES-1:0] y_q;  // y of the update
+  y_t [LANES-1:0] kept_q;  // y of a late run, for the next run
+  logic [LANES-1:0] arrived_q;
+  logic [GROUPS-1:0] late_q;
+  logic [GROUPS-1:0] take_q;
+  logic [LANES-1:0] expected_q;  // lanes of the measured groups
+  logic y_late;
+  logic copy_q;  // the cycle after start
 
   // Prefix sums
   logic sum_run_q;
@@ -166,7 +179,7 @@ module tic_track_ring
 
   // GROUP GEOMETRY
   function automatic logic group_of(logic dual, lane_idx_t lane);
-    return dual && lane[LANE_W-1];
+    return lane_group(mode_e'(dual), int'(lane));
   endfunction
 
   function automatic lane_idx_t lane_of(logic dual, logic group, lane_idx_t channel);
@@ -200,11 +213,11 @@ module tic_track_ring
   // REQUEST CAPTURE
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      dual_q   <= req_i.mode == MODE_DUAL;
-      filter_q <= req_i.filter;
-      shift_q  <= req_i.shift;
-      skew_q   <= req_i.skew;
-      frac_q   <= req_i.frac;
+      dual_q   <= mode_i == MODE_DUAL;
+      filter_q <= filter_i;
+      shift_q  <= shift_i;
+      skew_q   <= skew_i;
+      frac_q   <= frac_i;
     end
     if (begin_i) begin
       group1_q <= groups_i[1];
@@ -236,19 +249,46 @@ module tic_track_ring
   end
 
   // Y STORE
+  // A late run keeps its y for the next run, which copies it in after its start, so the update
+  // below reads one store whichever window it takes. The copy waits a cycle for the registered
+  // request, because the take flags come from the gain schedule at the read point.
+  assign y_late = late_q[group_of(dual_q, y_lane_i)];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= '0;
+      arrived_q  <= '0;
+      late_q     <= '0;
+      take_q     <= '0;
+      expected_q <= '0;
+      copy_q     <= 1'b0;
     end else if (start_i) begin
-      ready_q <= '0;
-    end else if (y_valid_i) begin
-      ready_q[y_lane_i] <= 1'b1;
+      arrived_q <= '0;
+      late_q    <= late_i;
+      take_q    <= take_i;
+      copy_q    <= 1'b1;
+    end else begin
+      copy_q <= 1'b0;
+      if (y_valid_i) begin
+        arrived_q[y_lane_i] <= 1'b1;
+      end
+      if (begin_i) begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          expected_q[l] <= measured_i[group_of(dual_q, lane_idx_t'(l))];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (y_valid_i) begin
-      y_q[y_lane_i] <= y_i;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (copy_q && take_q[group_of(dual_q, lane_idx_t'(l))]) begin
+        y_q[l] <= kept_q[l];
+      end else if (y_valid_i && !y_late && y_lane_i == lane_idx_t'(l)) begin
+        y_q[l] <= y_i;
+      end
+    end
+    if (y_valid_i && y_late) begin
+      kept_q[y_lane_i] <= y_i;
     end
   end
 
@@ -256,7 +296,7 @@ module tic_track_ring
   // Channels are taken in ring order as their y arrives. The three chained sums give the sums of
   // S1 and S2 in closed form, so the means are known before the stream starts.
   assign sum_lane       = lane_of(dual_q, sum_group_q, sum_index_q);
-  assign consume        = sum_run_q && ready_q[sum_lane];
+  assign consume        = sum_run_q && (take_q[sum_group_q] || arrived_q[sum_lane]);
   assign sum_last_group = !dual_q || sum_group_q || !group1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,9 +411,12 @@ module tic_track_ring
               state_q <= RING_DONE;
             end
           end
+          // A late group that is not updated still hands in its y before the done pulse.
           RING_DONE: begin
-            state_q <= RING_IDLE;
-            done_q  <= 1'b1;
+            if ((arrived_q & expected_q) == expected_q) begin
+              state_q <= RING_IDLE;
+              done_q  <= 1'b1;
+            end
           end
           // verilator coverage_off
           default: state_q <= RING_IDLE;  // every state has its arm
@@ -504,7 +547,7 @@ module tic_track_ring
 
   always_ff @(posedge clk_i) begin
     v_lane_q <= half_lane_q;
-    v_q      <= filtered[FILTER_W-1:COEF_FRAC];
+    v_q      <= v_t'(filtered >>> COEF_FRAC);
   end
 
   // UPDATE
@@ -562,17 +605,13 @@ module tic_track_ring
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      new_skew_q <= req_i.skew;
-      new_frac_q <= req_i.frac;
+      new_skew_q <= skew_i;
+      new_frac_q <= frac_i;
     end else if (next_valid_q) begin
       new_skew_q[next_lane_q] <= skew_t'(clamped >>> TRACK_FRAC);
       new_frac_q[next_lane_q] <= clamped[TRACK_FRAC-1:0];
     end
   end
-
-  // The request's other fields belong to the error stream, and v keeps only its integer bits.
-  logic unused_request;
-  assign unused_request = ^{req_i.start, req_i.groups, req_i.weight, filtered[COEF_FRAC-1:0]};
 
   assign done_o = done_q;
   assign skew_o = new_skew_q;
@@ -584,7 +623,20 @@ module tic_track_ring
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
   `TIC_TRACK_RING_ASSERT(a_y_known, !$isunknown(y_valid_i))
-  `TIC_TRACK_RING_ASSERT(a_y_once, y_valid_i |-> !ready_q[y_lane_i])
+  `TIC_TRACK_RING_ASSERT(a_y_once, y_valid_i |-> !arrived_q[y_lane_i])
+  `TIC_TRACK_RING_ASSERT(a_y_expected, y_valid_i && state_q != RING_IDLE |-> expected_q[y_lane_i])
+  `TIC_TRACK_RING_ASSERT(a_take_late, start_i |-> (take_i & ~late_i) == '0)
+  `TIC_TRACK_RING_ASSERT(a_copy_before_begin, begin_i |-> !copy_q && !start_i)
+  // A kept y is taken only when the last run was late on the group and every y of it arrived.
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_take_checks
+    logic [LANES-1:0] group_lanes;
+    for (genvar l = 0; l < LANES; l++) begin : gen_lanes
+      assign group_lanes[l] = group_of(dual_q, lane_idx_t'(l)) == 1'(g);
+    end
+    `TIC_TRACK_RING_ASSERT(
+        a_take_complete,
+        start_i && take_i[g] |-> late_q[g] && (group_lanes & ~(arrived_q & expected_q)) == '0)
+  end
   `TIC_TRACK_RING_ASSERT(a_begin_when_idle, begin_i |-> state_q == RING_IDLE)
   // The forward recurrence closes the ring on the S2(K - 1) found backwards.
   `TIC_TRACK_RING_ASSERT(

@@ -48,6 +48,7 @@ localparam longint CAPTURE_DONE_DELAY = 16;
 localparam longint ELIGIBLE_MAX = 64'sd131072;
 localparam longint ACC_LIMIT = 64'sd1 <<< 48;
 localparam int TRACK_SCALE = 256;  // fraction bits of d kept by the tracker
+localparam int TRACK_LATE_SHIFT = 4;  // the tracker runs late from this gain shift on
 localparam int LEARN_STEP_MIN = 1510;  // a true step 20% short of the lowest register step
 localparam int LEARN_STEP_MAX = 65535;
 localparam int LOOP_COUNT_MAX = 65535;
@@ -416,36 +417,19 @@ function automatic bit solve_group(longint c1[], int k_size, int ref_channel, lo
 endfunction
 
 // TRACKER
-// One update of one group from its committed window sums. c[L-1][c], p[c] are the group's
-// channels in order, p being W2, skew and frac the read-point values. Returns 0 when SP or SC_1 is
-// zero.
-function automatic bit track_group(longint c[3][], longint p[], int k_size, int weight[6],
-                                   int filter[3], int shift, int skew[], int frac[],
-                                   output int skew_next[], output int frac_next[]);
-  int kappa = $clog2(k_size);
+// Normalized errors y(m) of one group from its committed window sums. c[L-1][c], p[c] are the
+// group's channels in order, p being W2. Returns 0 when SP or SC_1 is zero.
+function automatic bit track_measure(longint c[3][], longint p[], int k_size, int weight[6],
+                                     output wide_t y[]);
   wide_t sc[3];
   wide_t sp = 0;
   wide_t k_ratio[3];
   wide_t deviation[3][];
   wide_t err[];
-  wide_t y[];
-  wide_t ring[];
-  wide_t s1[];
-  wide_t s2[];
-  wide_t r[];
-  wide_t v[];
-  wide_t x_sum = 0;
-  wide_t leak;
   int sh;
   int sh1;
-  skew_next = new[k_size];
-  frac_next = new[k_size];
   err = new[k_size];
-  y = new[k_size];
-  s1 = new[k_size];
-  s2 = new[k_size];
-  r = new[k_size];
-  v = new[k_size];
+  y   = new[k_size];
   for (int lag = 0; lag < 3; lag++) begin
     sc[lag] = 0;
     for (int ch = 0; ch < k_size; ch++) sc[lag] += wide_t'(c[lag][ch]);
@@ -485,6 +469,26 @@ function automatic bit track_group(longint c[3][], longint p[], int k_size, int 
     else y[m] = (magnitude * wide_t'(k_size) * (wide_t'(1) <<< 20)) / den;
     if (err[m] < 0) y[m] = -y[m];
   end
+  return 1;
+endfunction
+
+// Ring solve, ring filter and update of one group from y(m), with skew and frac the read-point
+// values
+function automatic void track_apply(wide_t y[], int k_size, int filter[3], int shift, int skew[],
+                                    int frac[], output int skew_next[], output int frac_next[]);
+  int kappa = $clog2(k_size);
+  wide_t s1[];
+  wide_t s2[];
+  wide_t r[];
+  wide_t v[];
+  wide_t x_sum = 0;
+  wide_t leak;
+  skew_next = new[k_size];
+  frac_next = new[k_size];
+  s1 = new[k_size];
+  s2 = new[k_size];
+  r = new[k_size];
+  v = new[k_size];
 
   // ring solve, two cyclic prefix sums less their means
   begin
@@ -525,5 +529,4 @@ function automatic bit track_group(longint c[3][], longint p[], int k_size, int 
     skew_next[m] = int'(x >>> 8);
     frac_next[m] = int'(x & 255);
   end
-  return 1;
 endfunction

@@ -121,13 +121,142 @@ package tic_cal_model_pkg;
   endfunction
 
   // TRACKER
-  // ring returns r(m) of every lane of the updated groups and yring y'(m), for the ring check.
-  function automatic track_result_t model_track(track_req_t request, msd_state_t msd, og_state_t og,
-                                                output wide_t ring[LANES],
-                                                output wide_t yring[LANES]);
+  // What the tracker keeps from one read point to the next: y of the last run of each group, and
+  // whether that window waits to be taken.
+  localparam int unsigned TRACK_LATE_SHIFT = 4;
+
+  typedef struct {
+    wide_t kept[LANES];
+    bit    waits[GROUPS];
+  } track_memory_t;
+
+  // y(m) of group g from the committed sums. Returns 0 when SP or SC_1 is zero.
+  function automatic bit model_track_y(track_req_t request, acc_t [LANES-1:0][LAGS-1:0] msd,
+                                       acc_t [LANES-1:0] power, int unsigned g,
+                                       output wide_t y[LANES]);
+    int unsigned ways = ways_of(request.mode);
+    int unsigned base = g * ways;
+    wide_t sum_c[LAGS];
+    wide_t sum_p = 0;
+    wide_t kappa_l[LAGS];
+    wide_t deviation[LAGS][LANES];
+    int unsigned shift;
+    int unsigned shift1;
+    for (int unsigned l = 0; l < LANES; l++) y[l] = 0;
+
+    // Normalization
+    for (int unsigned lag = 0; lag < LAGS; lag++) sum_c[lag] = 0;
+    for (int unsigned c = 0; c < ways; c++) begin
+      for (int unsigned lag = 0; lag < LAGS; lag++) sum_c[lag] += wide_t'(msd[base+c][lag]);
+      sum_p += wide_t'(power[base+c]);
+    end
+    if (sum_p == 0 || sum_c[0] == 0) return 0;
+    shift = bitlen(sum_p) > 32 ? bitlen(sum_p) - 32 : 0;
+    for (int unsigned lag = 0; lag < LAGS; lag++) begin
+      kappa_l[lag] = ((sum_c[lag] >> shift) << 17) / (sum_p >> shift);
+      if (kappa_l[lag] > 2 ** 26 - 1) kappa_l[lag] = 2 ** 26 - 1;
+      for (int unsigned c = 0; c < ways; c++) begin
+        wide_t pair = wide_t'(power[base+c]) + wide_t'(power[base+(c+ways-lag-1)%ways]);
+        deviation[lag][c] = wide_t'(msd[base+c][lag]) - ((kappa_l[lag] * pair) >>> 18);
+      end
+    end
+
+    // Error and its normalization by the mean lag-1 MSD
+    shift1 = bitlen(sum_c[0]) > 32 ? bitlen(sum_c[0]) - 32 : 0;
+    for (int unsigned m = 0; m < ways; m++) begin
+      wide_t acc = 0;
+      wide_t error;
+      wide_t magnitude;
+      wide_t den = sum_c[0] >> shift1;
+      for (int unsigned lag = 1; lag <= LAGS; lag++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          wide_t weight = wide_t'(request.weight[2*(lag-1)+j]);
+          acc += weight * (deviation[lag-1][(m+ways-j)%ways] - deviation[lag-1][(m+lag+j)%ways]);
+        end
+      end
+      error = acc >>> 12;
+      magnitude = (error < 0 ? -error : error) >> shift1;
+      if (magnitude * ways >= den * 32) magnitude = 2 ** 25 - 1;
+      else magnitude = (magnitude * ways * (wide_t'(1) << 20)) / den;
+      y[base+m] = error < 0 ? -magnitude : magnitude;
+    end
+    return 1;
+  endfunction
+
+  // Ring solve, filter and update of group g from y. ring returns r(m) and yring y'(m), for the
+  // ring check.
+  function automatic void model_track_update(track_req_t request, int unsigned g,
+                                             wide_t y_in[LANES], inout track_result_t result,
+                                             inout wide_t ring[LANES], inout wide_t yring[LANES]);
+    int unsigned ways = ways_of(request.mode);
+    int unsigned kappa = $clog2(ways);
+    int unsigned base = g * ways;
+    wide_t y[LANES];
+    wide_t s1[LANES];
+    wide_t s2[LANES];
+    wide_t r[LANES];
+    wide_t mean;
+    wide_t total;
+    wide_t leak;
+
+    // Ring solve by two prefix sums, each less its mean
+    total = 0;
+    for (int unsigned m = 0; m < ways; m++) total += y_in[base+m];
+    mean = total >>> kappa;
+    for (int unsigned m = 0; m < ways; m++) begin
+      y[m] = y_in[base+m] - mean;
+      yring[base+m] = y[m];
+    end
+    total = 0;
+    for (int unsigned m = 0; m < ways; m++) begin
+      s1[m] = (m == 0 ? 0 : s1[m-1]) + y[m];
+      total += s1[m];
+    end
+    mean = total >>> kappa;
+    for (int unsigned m = 0; m < ways; m++) s1[m] -= mean;
+    total = 0;
+    for (int unsigned m = 0; m < ways; m++) begin
+      s2[m] = (m == 0 ? 0 : s2[m-1]) + s1[m];
+      total += s2[m];
+    end
+    mean = total >>> kappa;
+    for (int unsigned m = 0; m < ways; m++) s2[m] -= mean;
+    for (int unsigned m = 0; m < ways; m++) begin
+      r[m] = -s2[(m+ways-1)%ways];
+      ring[base+m] = r[m];
+    end
+
+    // Ring filter and update
+    total = 0;
+    for (int unsigned m = 0; m < ways; m++) begin
+      total += wide_t'(request.skew[base+m]) * FRAC_SCALE + wide_t'(request.frac[base+m]);
+    end
+    leak = total >>> (kappa + 4);
+    for (int unsigned m = 0; m < ways; m++) begin
+      wide_t filtered = (wide_t'(request.filter[0]) * r[m] +
+                         wide_t'(request.filter[1]) * (r[(m+ways-1)%ways] + r[(m+1)%ways]) +
+                         wide_t'(request.filter[2]) * (r[(m+ways-2)%ways] + r[(m+2)%ways])) >>> 12;
+      wide_t skew = wide_t'(request.skew[base+m]);
+      wide_t position = skew * FRAC_SCALE + wide_t'(request.frac[base+m]);
+      wide_t change = ((filtered <<< 8) >>> request.shift[g]) - leak;
+      if ((skew == 31457 && change > 0) || (skew == -31457 && change < 0)) change = 0;
+      position = clamp(position + change, -31457 * FRAC_SCALE, 31457 * FRAC_SCALE);
+      result.skew[base+m] = skew_t'(position >>> 8);
+      result.frac[base+m] = TRACK_FRAC'(position & 255);
+    end
+    result.valid[g] = 1'b1;
+  endfunction
+
+  // One read point of the tracker, which runs the groups of request.groups when run is set. A late
+  // group (s of at least TRACK_LATE_SHIFT) keeps its own y and is updated from the y that its last
+  // run kept, when that run was late too and the group's window waited. A change of the
+  // generation is modelled by clearing memory.waits.
+  function automatic track_result_t model_track(
+      inout track_memory_t memory, input bit run, input track_req_t request,
+      input acc_t [LANES-1:0][LAGS-1:0] msd, input acc_t [LANES-1:0] power,
+      output wide_t ring[LANES], output wide_t yring[LANES]);
     track_result_t result = '0;
-    int unsigned   ways = ways_of(request.mode);
-    int unsigned   kappa = $clog2(ways);
+    bit waited[GROUPS];
     result.skew = request.skew;
     result.frac = request.frac;
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -135,105 +264,24 @@ package tic_cal_model_pkg;
       yring[l] = 0;
     end
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      wide_t sum_c[LAGS];
-      wide_t sum_p = 0;
-      wide_t kappa_l[LAGS];
-      wide_t deviation[LAGS][LANES];
-      wide_t error[LANES];
+      waited[g] = memory.waits[g];
+      memory.waits[g] = 1'b0;
+    end
+    if (!run) return result;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
       wide_t y[LANES];
-      wide_t s1[LANES];
-      wide_t s2[LANES];
-      wide_t r[LANES];
-      wide_t mean;
-      wide_t total;
-      wide_t leak;
-      int unsigned shift;
-      int unsigned shift1;
-      int unsigned base = g * ways;
+      bit measured;
       if (!group_present(request.mode, request.groups, g)) continue;
-
-      // Normalization
-      for (int unsigned lag = 0; lag < LAGS; lag++) sum_c[lag] = 0;
-      for (int unsigned c = 0; c < ways; c++) begin
-        for (int unsigned lag = 0; lag < LAGS; lag++) sum_c[lag] += wide_t'(msd.msd[base+c][lag]);
-        sum_p += wide_t'(og.power[base+c]);
-      end
-      if (sum_p == 0 || sum_c[0] == 0) continue;
-      shift = bitlen(sum_p) > 32 ? bitlen(sum_p) - 32 : 0;
-      for (int unsigned lag = 0; lag < LAGS; lag++) begin
-        kappa_l[lag] = ((sum_c[lag] >> shift) << 17) / (sum_p >> shift);
-        if (kappa_l[lag] > 2 ** 26 - 1) kappa_l[lag] = 2 ** 26 - 1;
-        for (int unsigned c = 0; c < ways; c++) begin
-          wide_t pair = wide_t'(og.power[base+c]) + wide_t'(og.power[base+(c+ways-lag-1)%ways]);
-          deviation[lag][c] = wide_t'(msd.msd[base+c][lag]) - ((kappa_l[lag] * pair) >>> 18);
+      measured = model_track_y(request, msd, power, g, y);
+      if (request.shift[g] >= TRACK_LATE_SHIFT) begin
+        if (waited[g]) model_track_update(request, g, memory.kept, result, ring, yring);
+        for (int unsigned l = 0; l < LANES; l++) begin
+          if (lane_group(request.mode, l) == 1'(g)) memory.kept[l] = y[l];
         end
+        memory.waits[g] = measured;
+      end else if (measured) begin
+        model_track_update(request, g, y, result, ring, yring);
       end
-
-      // Error and its normalization by the mean lag-1 MSD
-      shift1 = bitlen(sum_c[0]) > 32 ? bitlen(sum_c[0]) - 32 : 0;
-      for (int unsigned m = 0; m < ways; m++) begin
-        wide_t acc = 0;
-        wide_t magnitude;
-        wide_t den = sum_c[0] >> shift1;
-        for (int unsigned lag = 1; lag <= LAGS; lag++) begin
-          for (int unsigned j = 0; j < 2; j++) begin
-            wide_t weight = wide_t'(request.weight[2*(lag-1)+j]);
-            acc += weight * (deviation[lag-1][(m+ways-j)%ways] - deviation[lag-1][(m+lag+j)%ways]);
-          end
-        end
-        error[m]  = acc >>> 12;
-        magnitude = (error[m] < 0 ? -error[m] : error[m]) >> shift1;
-        if (magnitude * ways >= den * 32) magnitude = 2 ** 25 - 1;
-        else magnitude = (magnitude * ways * (wide_t'(1) << 20)) / den;
-        y[m] = error[m] < 0 ? -magnitude : magnitude;
-      end
-
-      // Ring solve by two prefix sums, each less its mean
-      total = 0;
-      for (int unsigned m = 0; m < ways; m++) total += y[m];
-      mean = total >>> kappa;
-      for (int unsigned m = 0; m < ways; m++) begin
-        y[m] -= mean;
-        yring[base+m] = y[m];
-      end
-      total = 0;
-      for (int unsigned m = 0; m < ways; m++) begin
-        s1[m] = (m == 0 ? 0 : s1[m-1]) + y[m];
-        total += s1[m];
-      end
-      mean = total >>> kappa;
-      for (int unsigned m = 0; m < ways; m++) s1[m] -= mean;
-      total = 0;
-      for (int unsigned m = 0; m < ways; m++) begin
-        s2[m] = (m == 0 ? 0 : s2[m-1]) + s1[m];
-        total += s2[m];
-      end
-      mean = total >>> kappa;
-      for (int unsigned m = 0; m < ways; m++) s2[m] -= mean;
-      for (int unsigned m = 0; m < ways; m++) begin
-        r[m] = -s2[(m+ways-1)%ways];
-        ring[base+m] = r[m];
-      end
-
-      // Ring filter and update
-      total = 0;
-      for (int unsigned m = 0; m < ways; m++) begin
-        total += wide_t'(request.skew[base+m]) * FRAC_SCALE + wide_t'(request.frac[base+m]);
-      end
-      leak = total >>> (kappa + 4);
-      for (int unsigned m = 0; m < ways; m++) begin
-        wide_t filtered = (wide_t'(request.filter[0]) * r[m] +
-                           wide_t'(request.filter[1]) * (r[(m+ways-1)%ways] + r[(m+1)%ways]) +
-                           wide_t'(request.filter[2]) * (r[(m+ways-2)%ways] + r[(m+2)%ways])) >>> 12;
-        wide_t skew = wide_t'(request.skew[base+m]);
-        wide_t position = skew * FRAC_SCALE + wide_t'(request.frac[base+m]);
-        wide_t change = ((filtered <<< 8) >>> request.shift[g]) - leak;
-        if ((skew == 31457 && change > 0) || (skew == -31457 && change < 0)) change = 0;
-        position = clamp(position + change, -31457 * FRAC_SCALE, 31457 * FRAC_SCALE);
-        result.skew[base+m] = skew_t'(position >>> 8);
-        result.frac[base+m] = TRACK_FRAC'(position & 255);
-      end
-      result.valid[g] = 1'b1;
     end
     return result;
   endfunction

@@ -15,7 +15,10 @@ module tic_solve_track_tb;
   solve_req_t solve_req;
   track_req_t track_req;
   msd_state_t msd;
-  og_state_t og;
+  acc_t [LANES-1:0] power;
+  gen_t gen;
+  track_memory_t memory;
+  mode_e last_mode;
   solve_result_t solve_result;
   track_result_t track_result;
   div_req_t track_div_req;
@@ -48,14 +51,16 @@ module tic_solve_track_tb;
   );
 
   tic_track u_track (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .req_i   (track_req),
-      .msd_i   (msd),
-      .og_i    (og),
-      .result_o(track_result),
-      .div_o   (track_div_req),
-      .div_i   (track_div_resp)
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .read_point_i(track_req.start),
+      .gen_i       (gen),
+      .req_i       (track_req),
+      .msd_i       (msd.msd),
+      .power_i     (power),
+      .result_o    (track_result),
+      .div_o       (track_div_req),
+      .div_i       (track_div_resp)
   );
 
   initial
@@ -68,13 +73,12 @@ module tic_solve_track_tb;
   function automatic void make_state(int unsigned ways);
     longint unsigned level = 64'(1) << $urandom_range(40, 26);
     for (int unsigned l = 0; l < LANES; l++) begin
-      og.power[l] = acc_t'(level + level / 1000 * $urandom_range(40));
-      og.mean[l]  = acc_signed_t'($urandom());
+      power[l] = acc_t'(level + level / 1000 * $urandom_range(40));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned base = l / ways * ways;
       for (int unsigned lag = 0; lag < LAGS; lag++) begin
-        longint unsigned pair = 64'(og.power[l]) + 64'(og.power[base+(l-base+ways-lag-1)%ways]);
+        longint unsigned pair = 64'(power[l]) + 64'(power[base+(l-base+ways-lag-1)%ways]);
         longint unsigned mean = pair / 16 * 64'(lag + 2);
         msd.msd[l][lag] = acc_t'(mean + mean / 200 * $urandom_range(20));
       end
@@ -134,12 +138,20 @@ module tic_solve_track_tb;
     end
     track_req.weight = '{0, 455, -532, -2224, 3559, 4096};
     track_req.filter = '{-300, 1024, 4096};
-    track_req.shift  = {5'($urandom_range(12, 4)), 5'($urandom_range(12, 4))};
-    solve_expected   = model_solve(solve_req, msd);
-    track_expected   = model_track(track_req, msd, og, ring, yring);
+    // Late and early tracker gains. A mode change comes with a new generation, as in use.
+    track_req.shift  = {5'($urandom_range(12, 1)), 5'($urandom_range(12, 1))};
+    if (mode != last_mode) begin
+      gen = gen + 1'b1;
+      memory.waits = '{default: 1'b0};
+      @(posedge clk);
+      #0.1ns;
+    end
+    last_mode = mode;
+    solve_expected = model_solve(solve_req, msd);
+    track_expected = model_track(memory, 1'b1, track_req, msd.msd, power, ring, yring);
 
-    solve_req.start  = 1'b1;
-    track_req.start  = 1'b1;
+    solve_req.start = 1'b1;
+    track_req.start = 1'b1;
     @(posedge clk);
     #0.1ns;
     solve_req.start = 1'b0;
@@ -194,7 +206,10 @@ module tic_solve_track_tb;
     solve_req = '0;
     track_req = '0;
     msd = '0;
-    og = '0;
+    power = '0;
+    gen = '0;
+    memory.waits = '{default: 1'b0};
+    last_mode = MODE_SINGLE;
     rst_ni = 1'b0;
     repeat (4) @(posedge clk);
     #0.1ns;

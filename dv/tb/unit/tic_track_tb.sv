@@ -16,9 +16,11 @@ module tic_track_tb;
 
   logic clk;
   logic rst_ni;
+  logic read_point;
+  gen_t gen;
   track_req_t req;
   msd_state_t msd;
-  og_state_t og;
+  acc_t [LANES-1:0] power;
   track_result_t result;
   div_req_t div_req;
   div_resp_t div_resp;
@@ -32,6 +34,10 @@ module tic_track_tb;
   int unsigned errors;
   int unsigned cases;
   int unsigned updates;
+  int unsigned late_updates;  // from a window that waited
+  int unsigned skipped_reads;  // read points that ran no group
+  int unsigned generation_changes;
+  track_memory_t memory;
   int unsigned ring_checked;
   int unsigned worst_cycles[2];  // single, dual, with tic_div
   wide_t ring_seen[LANES];
@@ -48,14 +54,16 @@ module tic_track_tb;
   end
 
   tic_track u_dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .req_i   (req),
-      .msd_i   (msd),
-      .og_i    (og),
-      .result_o(result),
-      .div_o   (div_req),
-      .div_i   (div_resp)
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .read_point_i(read_point),
+      .gen_i       (gen),
+      .req_i       (req),
+      .msd_i       (msd.msd),
+      .power_i     (power),
+      .result_o    (result),
+      .div_o       (div_req),
+      .div_i       (div_resp)
   );
 
   tic_div #(
@@ -144,22 +152,68 @@ module tic_track_tb;
     end
   endfunction
 
-  task automatic run_case(string name);
-    wide_t ring[LANES];
+  // A read point at which no group runs, as after a window that fails qualification
+  task automatic skip_read();
+    wide_t ring [LANES];
     wide_t yring[LANES];
-    track_result_t expected = model_track(req, msd, og, ring, yring);
-    int unsigned cycles = 1;  // start is high in cycle 0
-    bit dual = req.mode == MODE_DUAL;
-    foreach (ring_valid[l]) ring_valid[l] = 1'b0;
-    req.start = 1'b1;
+    void'(model_track(memory, 1'b0, req, msd.msd, power, ring, yring));
+    read_point = 1'b1;
     @(posedge clk);
     #0.1ns;
-    req.start = 1'b0;
+    read_point = 1'b0;
+    skipped_reads++;
+  endtask
+
+  // A new generation, which drops the window that waits
+  task automatic change_generation();
+    gen = gen + 1'b1;
+    memory.waits = '{default: 1'b0};
+    generation_changes++;
+    @(posedge clk);
+    #0.1ns;
+  endtask
+
+  // expect_late is the number of groups that the case must update from a window that waited, or -1
+  // when any number will do.
+  task automatic run_case(string name, int expect_late = -1, bit change_in_run = 1'b0);
+    wide_t ring[LANES];
+    wide_t yring[LANES];
+    bit waited[GROUPS] = memory.waits;
+    track_result_t expected = model_track(memory, 1'b1, req, msd.msd, power, ring, yring);
+    int unsigned cycles = 1;  // start is high in cycle 0
+    int unsigned took = 0;
+    int unsigned change_at = $urandom_range(DEADLINE / 2, 1);
+    bit dual = req.mode == MODE_DUAL;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (waited[g] && req.shift[g] >= TRACK_LATE_SHIFT && group_present(req.mode, req.groups, g))
+        took++;
+    end
+    if (expect_late >= 0 && took != expect_late) begin
+      fail($sformatf(
+           "%s: the model takes %0d waiting windows, the case expects %0d", name, took, expect_late
+           ));
+    end
+    late_updates += took;
+    foreach (ring_valid[l]) ring_valid[l] = 1'b0;
+    req.start  = 1'b1;
+    read_point = 1'b1;
+    @(posedge clk);
+    #0.1ns;
+    req.start  = 1'b0;
+    read_point = 1'b0;
+    // A generation change while the run is busy, or after a run that ended first, drops the window
+    // that the run keeps.
     while (!result.done && cycles < TIMEOUT) begin
       @(posedge clk);
       #0.1ns;
       cycles++;
+      if (change_in_run && cycles == change_at) begin
+        gen = gen + 1'b1;
+        memory.waits = '{default: 1'b0};
+        generation_changes++;
+      end
     end
+    if (change_in_run && cycles < change_at) change_generation();
     cases++;
     if (cycles >= TIMEOUT) begin
       fail($sformatf("%s: no done", name));
@@ -214,13 +268,12 @@ module tic_track_tb;
   function automatic void physical_state(int unsigned ways);
     longint unsigned level = 64'(1) << $urandom_range(44, 24);
     for (int unsigned l = 0; l < LANES; l++) begin
-      og.power[l] = acc_t'(level + level / 1000 * $urandom_range(40));
-      og.mean[l]  = acc_signed_t'($urandom());
+      power[l] = acc_t'(level + level / 1000 * $urandom_range(40));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned base = l / ways * ways;
       for (int unsigned lag = 0; lag < LAGS; lag++) begin
-        longint unsigned pair = 64'(og.power[l]) + 64'(og.power[base+(l-base+ways-lag-1)%ways]);
+        longint unsigned pair = 64'(power[l]) + 64'(power[base+(l-base+ways-lag-1)%ways]);
         longint unsigned mean = pair / 16 * 64'(lag + 2);
         msd.msd[l][lag] = acc_t'(mean + mean / 2000 * $urandom_range(20));
       end
@@ -233,24 +286,32 @@ module tic_track_tb;
 
   function automatic void random_state();
     for (int unsigned l = 0; l < LANES; l++) begin
-      og.power[l] = random_value();
-      og.mean[l]  = acc_signed_t'($urandom());
+      power[l] = random_value();
       for (int unsigned lag = 0; lag < LAGS; lag++) msd.msd[l][lag] = random_value();
     end
   endfunction
 
-  function automatic void random_request();
+  // A mode change comes with a new generation, as in use.
+  task automatic random_request();
     int unsigned ways;
+    mode_e mode = $urandom_range(1) != 0 ? MODE_DUAL : MODE_SINGLE;
+    if (mode != req.mode) change_generation();
     req = '0;
     msd = '0;
-    og = '0;
-    req.mode = $urandom_range(1) != 0 ? MODE_DUAL : MODE_SINGLE;
+    power = '0;
+    req.mode = mode;
     ways = req.mode == MODE_DUAL ? LANES / 2 : LANES;
     req.groups = GROUPS'($urandom_range(3));
     if ($urandom_range(9) != 0 && req.groups == '0) req.groups = 2'b01;
     coefficients();
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      req.shift[g] = $urandom_range(3) == 0 ? 5'($urandom()) : 5'($urandom_range(12, 4));
+      unique case ($urandom_range(
+          3
+      ))
+        0: req.shift[g] = 5'($urandom());
+        1: req.shift[g] = 5'($urandom_range(3));
+        default: req.shift[g] = 5'($urandom_range(12, 4));
+      endcase
     end
     for (int unsigned l = 0; l < LANES; l++) begin
       int unsigned pick = $urandom_range(7);
@@ -262,31 +323,86 @@ module tic_track_tb;
     else physical_state(ways);
     // Zero power or zero lag-1 MSD in a group leaves it unchanged.
     if ($urandom_range(11) == 0) begin
-      for (int unsigned l = 0; l < ways; l++) og.power[l] = '0;
+      for (int unsigned l = 0; l < ways; l++) power[l] = '0;
     end
     if ($urandom_range(11) == 0) begin
       for (int unsigned l = LANES - ways; l < LANES; l++) msd.msd[l][0] = '0;
     end
     msd.count = '1;
     msd.valid = '1;
-  endfunction
+  endtask
 
   // Reset in the middle of an update, then an update that starts in the first cycle after the reset
   task automatic reset_case(int unsigned index);
     random_request();
-    req.start = 1'b1;
+    req.start  = 1'b1;
+    read_point = 1'b1;
     @(posedge clk);
     #0.1ns;
-    req.start = 1'b0;
+    req.start  = 1'b0;
+    read_point = 1'b0;
     repeat ($urandom_range(DEADLINE)) @(posedge clk);
     #0.1ns;
     rst_ni = 1'b0;
+    gen = '0;
     pending.delete();
+    memory.waits = '{default: 1'b0};
     repeat ($urandom_range(3, 1)) @(posedge clk);
     #0.1ns;
     rst_ni = 1'b1;
     random_request();
     run_case($sformatf("update after reset %0d", index));
+  endtask
+
+  // Every group asked for, at the given gain shifts, on a fresh state
+  task automatic directed_request(mode_e mode, logic [4:0] shift0, logic [4:0] shift1);
+    if (mode != req.mode) change_generation();
+    req = '0;
+    req.mode = mode;
+    req.groups = mode == MODE_DUAL ? 2'b11 : 2'b01;
+    req.shift = {shift1, shift0};
+    coefficients();
+    for (int unsigned l = 0; l < LANES; l++) begin
+      req.skew[l] = skew_t'($urandom_range(40000) - 20000);
+      req.frac[l] = TRACK_FRAC'($urandom());
+    end
+    physical_state(mode == MODE_DUAL ? LANES / 2 : LANES);
+    msd.count = '1;
+    msd.valid = '1;
+  endtask
+
+  // DIRECTED LATE RUNS
+  // A late window is taken by the next read point of its group only, and never across a read point
+  // that runs nothing (its next window failed) or a change of the generation.
+  task automatic late_runs();
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run with nothing waiting", 0);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run taking the window before", 1);
+    skip_read();
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run after a failed window", 0);
+    change_generation();
+    directed_request(MODE_SINGLE, 5'd9, 5'd9);
+    run_case("late run after a generation change", 0);
+    directed_request(MODE_SINGLE, 5'd9, 5'd9);
+    run_case("late run after a generation change, next window", 1);
+    directed_request(MODE_SINGLE, 5'd3, 5'd3);
+    run_case("early run after a late one", 0);
+    directed_request(MODE_SINGLE, 5'd4, 5'd4);
+    run_case("first late run after an early one", 0);
+    directed_request(MODE_DUAL, 5'd6, 5'd2);
+    run_case("dual, group 0 late, group 1 early", 0);
+    directed_request(MODE_DUAL, 5'd6, 5'd6);
+    run_case("dual, group 0 takes its window", 1);
+    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    run_case("dual, both groups take, then a generation change", 2, 1'b1);
+    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    run_case("dual, after a generation change within a run", 0);
+    skip_read();
+    skip_read();
+    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    run_case("dual, after two failed windows", 0);
   endtask
 
   initial begin
@@ -297,7 +413,10 @@ module tic_track_tb;
     cycle = 0;
     req = '0;
     msd = '0;
-    og = '0;
+    power = '0;
+    gen = '0;
+    read_point = 1'b0;
+    memory.waits = '{default: 1'b0};
     rst_ni = 1'b0;
     repeat (4) @(posedge clk);
     #0.1ns;
@@ -305,13 +424,25 @@ module tic_track_tb;
     repeat (2) @(posedge clk);
     #0.1ns;
 
+    late_runs();
     for (int unsigned i = 0; i < RANDOM_CASES; i++) begin
+      // tic_div sees every request too, so its answers must be over before it is switched in. A
+      // late update can end right after its last answer.
+      repeat (64) @(posedge clk);
+      #0.1ns;
       random_divider = i % 2 == 1;
       if (i % 20 == 19) begin
         reset_case(i);
       end else begin
         random_request();
-        run_case($sformatf("random case %0d", i));
+        unique case ($urandom_range(
+            9
+        ))
+          0: skip_read();
+          1: change_generation();
+          default: ;
+        endcase
+        run_case($sformatf("random case %0d", i), -1, $urandom_range(15) == 0);
       end
       repeat ($urandom_range(3)) @(posedge clk);
       #0.1ns;
@@ -324,6 +455,9 @@ module tic_track_tb;
     $display(
         "tic_track_tb (M = %0d): %0d windows, %0d group updates, %0d ring equations, %0d errors",
         LANES, cases, updates, ring_checked, errors);
+    $display(
+        "  late runs: %0d updates from a window that waited, %0d read points without a run, %0d generation changes",
+        late_updates, skipped_reads, generation_changes);
     $display(
         "  cycles from start to done with tic_div, schedule allows %0d: K = %0d %0d, 2 x K = %0d %0d",
         DEADLINE, LANES, worst_cycles[0], LANES / 2, worst_cycles[1]);
