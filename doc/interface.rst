@@ -944,8 +944,8 @@ sums, each less its mean, and filtered across the ring:
    v(m)   = (f0 r(m) + f1 (r(m - 1) + r(m + 1)) + f2 (r(m - 2) + r(m + 2))) >>> 12
 
 so that 2 r(m) - r(m - 1) - r(m + 1) = y'(m) up to rounding. The tracker keeps 8 fraction bits of d per
-channel in each mode's context, and n counts the updates since the group entered TRACK (saturating at
-65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
+channel in each mode's context, and n counts the runs of the tracker since the group entered TRACK
+(saturating at 65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
 floor(log2(n + 2^j)), TRACK_FLOOR), BLOCK_LOG2 and EST_W being those of the window:
 
 .. code-block:: text
@@ -965,6 +965,24 @@ test is the anti-windup. The frac(m) of write-back i (Write-backs and events) is
 E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
 the mode taken on slot n clears the fractions at edge n + 1, after a fraction kept at that edge.
 
+Once s of a group is at least 4, the tracker of the group runs one window late. Each run still finds
+y(m) of its own window, with that window's weights, and keeps it. The update above then uses the y(m)
+kept by the group's previous run instead, and only if that run was late too, found y(m) (SP and SC_1
+not zero) and no generation change came between the two read points. Otherwise the group's working
+set and fractions are left as they are and no skew write-back is made for it. Everything after y(m)
+(filter, s, leakage, d and frac) is taken at the run's own read point, and n, the settled flag, step
+learning and the tracking event follow every run, whether it takes a window or not. A window is
+taken only when the next window of its group qualifies and the tracker runs on it, and
+never across a mode switch, a calibration reset, a skew load or a reference change, each of which
+advances the generation. A group in TRACK sees no other clear of C.
+
+We chose 4 from the gain schedule. The reset weights and filter, like the sets of the estimator
+notes, keep every modal gain at or below 2, so a late update has a loop gain of at most 2^-3, and a
+loop with two windows of delay stays well damped at that gain. At larger gains a window that the next failing window marks as the start of an input
+change is diluted by the later windows within a few updates, and the extra delay would cost more. At
+the reset TRACK_INIT of 1 and with BLOCK_LOG2 - EST_W = 5 the first run already uses s = 6, so the
+tracker runs late from its first run, which takes no window.
+
 Write-backs and events
 ----------------------
 
@@ -972,7 +990,7 @@ Write-backs use the working-set write port with the epoch read at edge E + 48, s
 software apply, a mode switch, a calibration reset or a trim event start or landing has come between.
 FREEZE as it stands after edge t - 1 drops a write-back stored at edge t, so freezing in the middle of
 a schedule leaves part of a window's update. The
-offset and gain of every lane whose loops ran, and the skew of every lane whose tracker ran, are written
+offset and gain of every lane whose loops ran, and the skew of every lane whose tracker made an update, are written
 in the schedule of the table under Windows, even when unchanged. At edge E + CAL_EVENT the plane requests
 a deferrable loop commit when it wrote anything for this window (first considered for slot
 E + CAL_EVENT itself), and requests at most one automatic trim
@@ -998,16 +1016,16 @@ Step learning
 -------------
 
 Each channel of a group in TRACK has a learner in the running mode's context. With v(m) = d(m) - d(ref) at
-the read point of every tracker update of the group:
+the read point of every tracker run of the group:
 
-- Every ``LEARN_PERIOD`` tracker updates of the group, each channel takes trend(m) = v(m) - last(m) and
+- Every ``LEARN_PERIOD`` tracker runs of the group, each channel takes trend(m) = v(m) - last(m) and
   last(m) = v(m).
 - A tracking event that moves channel m by one code D = +1 or -1 arms m's learner when it is idle,
-  the group's last tracker update used s = TRACK_FLOOR (its *settled* flag), and
+  the group's last tracker run used s = TRACK_FLOOR (its *settled* flag), and
   abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. The
-  settled flag of a group is taken at each of its tracker updates and cleared by a mode switch or a
+  settled flag of a group is taken at each of its tracker runs and cleared by a mode switch or a
   calibration reset. At the landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
-- On the ``LEARN_PERIOD``-th tracker update of the group after the landing, the learner takes
+- On the ``LEARN_PERIOD``-th tracker run of the group after the landing, the learner takes
   obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1510, 65535)
   at that read point, and goes idle.
 - Another event on channel m, a mode switch or a calibration reset makes the learner idle. The trend,
@@ -1304,7 +1322,7 @@ edge S + 16 of its first slot (see Windows).
    * - 0x1044
      - ``LEARN_PERIOD``
      - RW
-     - [7:0] tracker updates per learning observation, 1 to 255 (16).
+     - [7:0] tracker runs per learning observation, 1 to 255 (16).
    * - 0x1048
      - ``LEARN_SHIFT``
      - RW
@@ -1395,6 +1413,8 @@ taken as a 12-bit word:
 - ramp: x[n-1] + 1, modulo 4096,
 - PRBS: ``{x[n-1][10:0], x[n-1][11] ^ x[n-1][5] ^ x[n-1][3] ^ x[n-1][0]}``.
 
+The comparison of slot n uses the mode held after edge n, so a ``PATTERN`` write that completes at edge k
+already applies to slot k. This differs from the requests of the commit sources, which start at slot k + 1.
 A mismatch in slot n sets the lane's bit in ``PATTERN_ERR`` and increments its count at edge n + 2. ``IRQ_STATUS.PATTERN`` is set
 at the edge after any bit of ``PATTERN_ERR`` goes from 0 to 1, so further mismatches on a lane whose bit
 is already set raise no new interrupt.
