@@ -383,6 +383,12 @@ package tic_model_pkg;
     bit og_held_waits[2];
     bit og_prev_waits[2];
     bit og_restart_seen;
+    // Late tracker runs: y of the last run of each group, whether it waits, and the generation
+    // changes counted up to that run
+    wide_t track_kept[2][];
+    bit track_waits[2];
+    longint track_wait_gens[2];
+    longint gen_changes;
     int offset_frac[2][M];
     int gain_frac[2][M];
     longint acq_estimate[M];
@@ -780,6 +786,7 @@ package tic_model_pkg;
       if (switched || applied != 0 || landing || cal_take) epoch++;
       if (switched || cal_take || applied[2] || ref_change_next) begin
         gen = (gen + 1) % 8;
+        gen_changes++;
         ref_change_next = 0;
       end
       if (event_busy && !event_strobed && n >= event_accept_slot + MOVE_PREP && free_n >= 2) begin
@@ -1227,6 +1234,8 @@ package tic_model_pkg;
       if (written) begin
         clear_register(s.paddr, s.pwdata);
         write_staging(s.paddr, s.pwdata);
+        // the checker compares slot k with the mode written at edge k
+        if ((int'(s.paddr) & 'hFFFC) == ADDR_PATTERN) pattern_mode = int'(s.pwdata[1:0]);
       end
       if (pattern_irq_next) irq_status[IRQ_BIT_PATTERN] = 1;
       err |= err_set_next;
@@ -1260,6 +1269,8 @@ package tic_model_pkg;
       og_held_waits = '{0, 0};
       og_prev_waits = '{0, 0};
       og_restart_seen = 0;
+      track_waits = '{0, 0};
+      gen_changes = 0;
       for (int l = 0; l < M; l++) begin
         for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = 0;
         snap_p[l] = 0;
@@ -1584,6 +1595,7 @@ package tic_model_pkg;
       int k_size = k_of(w.mode);
       bit present = w.gen == gen;
       bit run = w.cfg.enable && !freeze && present;
+      bit track_waited[2];
       decisions++;
       last_decision = w;
       for (int g = 0; g < groups_of(w.mode); g++) begin
@@ -1647,6 +1659,12 @@ package tic_model_pkg;
           if (loop_count[w.mode][g] < LOOP_COUNT_MAX) loop_count[w.mode][g]++;
         end
       end
+      // A window waits for the tracker's next read point, which takes it only when the group
+      // runs again and the generation has not changed since.
+      for (int g = 0; g < 2; g++) begin
+        track_waited[g] = track_waits[g] && track_wait_gens[g] == gen_changes;
+        track_waits[g]  = 0;
+      end
       if (!w.cfg.enable || freeze) return;
 
       // sequence of the window's mode
@@ -1675,7 +1693,7 @@ package tic_model_pkg;
           default: begin
             if (w.loops_ran[g] && !seq[w.mode][g].wait_clear &&
                 com_count[g] >= (64'sd1 <<< (w.cfg.window_log2 - 1)))
-              track_update(w, g);
+              track_update(w, g, track_waited[g]);
           end
         endcase
       end
@@ -1842,8 +1860,10 @@ package tic_model_pkg;
       return 1;
     endfunction
 
-    // Tracker update of one group, and the step learners at its read point
-    function void track_update(tic_window w, int g);
+    // Tracker run of one group, and the step learners at its read point. From a gain shift of
+    // TRACK_LATE_SHIFT on, the run keeps y of its own window and updates from the y that the
+    // group's last run kept, when that window waited for this one.
+    function void track_update(tic_window w, int g, bit waited);
       int k_size = k_of(w.mode);
       int ref_lane = g * k_size + w.cfg.est_ref % k_size;
       longint c[3][];
@@ -1852,6 +1872,10 @@ package tic_model_pkg;
       int fraction[];
       int skew_next[];
       int frac_next[];
+      wide_t y[];
+      wide_t used[];
+      bit measured;
+      bit update;
       int shift;
       int block_windows = w.cfg.block_log2 - w.cfg.window_log2;
       longint count;
@@ -1874,25 +1898,27 @@ package tic_model_pkg;
         skew[ch] = work[mode].skew[l];
         fraction[ch] = frac[mode][l];
       end
-      if (!track_group(
-              c,
-              p,
-              k_size,
-              w.cfg.weight[w.mode],
-              w.cfg.filter[w.mode],
-              shift,
-              skew,
-              fraction,
-              skew_next,
-              frac_next
-          ))
-        return;
+      measured = track_measure(c, p, k_size, w.cfg.weight[w.mode], y);
+      if (shift >= TRACK_LATE_SHIFT) begin
+        update = waited;
+        used = track_kept[g];
+        track_kept[g] = y;
+        track_waits[g] = measured;
+        track_wait_gens[g] = gen_changes;
+      end else begin
+        update = measured;
+        used   = y;
+      end
       w.tracker_ran[g] = 1;
       seq[w.mode][g].track_settled = shift == w.cfg.track_floor;
-      for (int ch = 0; ch < k_size; ch++) begin
-        int l = g * k_size + ch;
-        schedule_write(w, w.last + WRITE_EDGE + 2 * longint'(M) + longint'(l), l, 2, skew_next[ch],
-                       1, frac_next[ch]);
+      if (update) begin
+        track_apply(used, k_size, w.cfg.filter[w.mode], shift, skew, fraction, skew_next,
+                    frac_next);
+        for (int ch = 0; ch < k_size; ch++) begin
+          int l = g * k_size + ch;
+          schedule_write(w, w.last + WRITE_EDGE + 2 * longint'(M) + longint'(l), l, 2,
+                         skew_next[ch], 1, frac_next[ch]);
+        end
       end
       if (seq[w.mode][g].track_count < COUNT_MAX) seq[w.mode][g].track_count++;
       if (learn_log) begin
@@ -2420,6 +2446,12 @@ package tic_model_pkg;
 
   endclass
 
+  // Base for anything that wants every pin sample together with the model's prediction for it
+  // (the gate-level dump, for example). observe() is called by the scoreboard in edge order.
+  virtual class tic_expect_listener;
+    pure virtual function void observe(pin_sample_t sample, expect_t expected);
+  endclass
+
   // SCOREBOARD
   class tic_scoreboard;
     mailbox #(pin_sample_t) mbx;
@@ -2435,6 +2467,7 @@ package tic_model_pkg;
     int apb_reads;
     int apb_writes;
     longint last_edge;
+    tic_expect_listener listeners[$];
 
     function new(mailbox#(pin_sample_t) samples);
       mbx = samples;
@@ -2480,6 +2513,7 @@ package tic_model_pkg;
       edges++;
       last_edge = e;
       x = model.predict(s);
+      foreach (listeners[i]) listeners[i].observe(s, x);
       if (x.known) begin
         // stream
         check_bit(e, x.out_slot, -1, "tvalid", x.tvalid, s.tvalid);

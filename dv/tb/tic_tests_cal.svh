@@ -613,6 +613,10 @@ class tic_target_test extends tic_test;
   int trim_threshold;
   int weights[6];
   int filter[3];
+  int dual_weights[6];  // dual-input registers, the same as the single-input ones unless given
+  int dual_filter[3];
+  bit dual_weights_given;
+  bit dual_filter_given;
   int frames;
 
   // Error budget printout and substitution of one family from the front end's truth
@@ -651,6 +655,8 @@ class tic_target_test extends tic_test;
     truth_og = 0;
     truth_skew = 0;
     truth_skew_loaded = 0;
+    dual_weights_given = 0;
+    dual_filter_given = 0;
     dual = 0;
     channels = LANES;
     groups = 1;
@@ -673,6 +679,7 @@ class tic_target_test extends tic_test;
   // Plusargs override the settings: +EST_W, +BETA_K, +BLOCK_LOG2, +RECURSIVE, +SIGMA2,
   // +ACQ_PASSES, +ACQ_SETTLED, +TRACK_INIT, +TRACK_FLOOR, +OFFSET_SHIFT, +GAIN_SHIFT, +OG_RAMP,
   // +TRIM_THRESHOLD, +FRAMES, and +WEIGHTS=w0,...,w5 and +FILTER=f0,f1,f2 with 12 fraction bits.
+  // +DUAL_WEIGHTS and +DUAL_FILTER give the dual-input registers a set of their own.
   // +BUDGET prints the error budget lines every 2^14 frames from 2^15. +TRUTH_OG loads offsets and
   // gains from the front end and slows their loops to 2^-15, +TRUTH_SKEW loads codes and d once
   // every group tracks and stops the tracker and tracking events.
@@ -705,6 +712,18 @@ class tic_target_test extends tic_test;
       parse_list(text, values);
       check(values.size() == 3, {"three taps in +FILTER=", text});
       foreach (values[i]) if (i < 3) filter[i] = values[i];
+    end
+    dual_weights_given = $value$plusargs("DUAL_WEIGHTS=%s", text);
+    if (dual_weights_given) begin
+      parse_list(text, values);
+      check(values.size() == 6, {"six weights in +DUAL_WEIGHTS=", text});
+      foreach (values[i]) if (i < 6) dual_weights[i] = values[i];
+    end
+    dual_filter_given = $value$plusargs("DUAL_FILTER=%s", text);
+    if (dual_filter_given) begin
+      parse_list(text, values);
+      check(values.size() == 3, {"three taps in +DUAL_FILTER=", text});
+      foreach (values[i]) if (i < 3) dual_filter[i] = values[i];
     end
 
     // The smallest loop gain the registers allow, 2^-15 per window. No setting stops these
@@ -772,14 +791,27 @@ class tic_target_test extends tic_test;
     if (trim_threshold != TrimThresholdReset) wr(AddrTrimThreshold, 32'(trim_threshold));
     for (int i = 0; i < 6; i++) begin
       wr(BaseWeightSingle + 4 * i, 32'(weights[i]));
-      wr(BaseWeightDual + 4 * i, 32'(weights[i]));
+      wr(BaseWeightDual + 4 * i, 32'(dual_weights_given ? dual_weights[i] : weights[i]));
     end
     for (int i = 0; i < 3; i++) begin
       wr(BaseFilterSingle + 4 * i, 32'(filter[i]));
-      wr(BaseFilterDual + 4 * i, 32'(filter[i]));
+      wr(BaseFilterDual + 4 * i, 32'(dual_filter_given ? dual_filter[i] : filter[i]));
     end
     wr(AddrEstCtrl, est_ctrl_value(enable));
     note({"calibration settings: ", settings_text()});
+    if (dual_weights_given || dual_filter_given)
+      note($sformatf(
+           "dual-input weights %0d %0d %0d %0d %0d %0d, filter %0d %0d %0d",
+           dual_weights_given ? dual_weights[0] : weights[0],
+           dual_weights_given ? dual_weights[1] : weights[1],
+           dual_weights_given ? dual_weights[2] : weights[2],
+           dual_weights_given ? dual_weights[3] : weights[3],
+           dual_weights_given ? dual_weights[4] : weights[4],
+           dual_weights_given ? dual_weights[5] : weights[5],
+           dual_filter_given ? dual_filter[0] : filter[0],
+           dual_filter_given ? dual_filter[1] : filter[1],
+           dual_filter_given ? dual_filter[2] : filter[2]
+           ));
   endtask
 
   // FRONT END

@@ -3206,12 +3206,145 @@ package tic_tests_pkg;
   // 14. OFFSET AND GAIN LOOPS
   // Offsets within 16 LSB and gains within 2% converge on a tone, in both modes. The working set is
   // read back and compared with the model, the converged values with the front end's mismatch,
-  // and the spurs at k fs/K and at the images are measured.
+  // and the spurs at k fs/K and at the images are measured. +OFFSET_SHIFT, +GAIN_SHIFT and +OG_RAMP
+  // set OG_GAIN, and +WINDOWS the windows decided in each mode before the accuracy checks.
   class tic_test_og_loops extends tic_cal_test;
+    int offset_shift;
+    int gain_shift;
+    int og_ramp;
+    int windows;
+
     function new(virtual tic_tb_if vif, longint unsigned seed);
       super.new("og_loops", vif, seed);
-      watchdog_cycles = 400000;
+      offset_shift = 1;
+      gain_shift = 1;
+      og_ramp = 9;
+      windows = 200;
+      void'($value$plusargs("OFFSET_SHIFT=%d", offset_shift));
+      void'($value$plusargs("GAIN_SHIFT=%d", gain_shift));
+      void'($value$plusargs("OG_RAMP=%d", og_ramp));
+      void'($value$plusargs("WINDOWS=%d", windows));
+      watchdog_cycles = 200000 + 1024 * longint'(windows);
     endfunction
+
+    // First loop count n at which both loop shifts max(S, min(l, OG_RAMP)) are at least 4, from
+    // which the loops run one window late, or -1 when they never do
+    function int first_late_count();
+      for (int n = 0; n < 65535; n++) begin
+        int level = $clog2(n + 2) - 1;
+        int ramp = (level < og_ramp) ? level : og_ramp;
+        int offset_level = (offset_shift > ramp) ? offset_shift : ramp;
+        int gain_level = (gain_shift > ramp) ? gain_shift : ramp;
+        if (offset_level >= 4 && gain_level >= 4) return n;
+      end
+      return -1;
+    endfunction
+
+    // Offsets and gains of the first eight channels of every group, which the large build can read
+    // between the event of one window and the first write-back of the next
+    task read_first_channels(inout int offset[LANES], inout int gain[LANES]);
+      bit [31:0] data;
+      for (int l = 0; l < LANES; l++)
+        if (l % channels() < 8) begin
+          rd(BASE_OFFSET + 4 * l, data);
+          offset[l] = int'(data);
+          rd(BASE_GAIN + 4 * l, data);
+          gain[l] = int'(data);
+        end
+    endtask
+
+    // The working set is read after the write-backs of every window, until each group has run its
+    // loops on the count after its first late run. The run before the first late run takes its own
+    // window, the first late run takes none and leaves the working set as it is, and the run after
+    // it takes the window of the first late run.
+    task check_late_start(string tag);
+      int late = first_late_count();
+      int groups = LANES / channels();
+      int k = channels();
+      int previous[2];
+      int offset_before[LANES];
+      int gain_before[LANES];
+      int offset_after[LANES];
+      int gain_after[LANES];
+      bit seen[2][3];
+      bit done = 0;
+      bit [31:0] data;
+      longint last_window;
+      real idle = env.apb.idle_chance;
+      if (late < 0) return;
+      note($sformatf("%s: the loops run late from count %0d on", tag, late));
+      rd(ADDR_OG_COUNT, data);
+      for (int g = 0; g < 2; g++) previous[g] = int'(data[16*g+:16]);
+      read_offsets_gains(offset_before, gain_before);
+      offset_after = offset_before;
+      gain_after   = gain_before;
+      for (int g = 0; g < 2; g++) seen[g] = '{0, 0, 0};
+      model_sync();
+      last_window = (sb.model.last_decision == null) ? -1 : sb.model.last_decision.last;
+      for (int i = 0; i < late + 40 && !done; i++) begin
+        tic_window w;
+        longint next_write;
+
+        // The reads of the large build end after the next decision, so each window is followed by
+        // its last slot rather than by a count of decisions
+        wait_window_after(last_window);
+        w = sb.model.last_decision;
+        last_window = w.last;
+        next_write = w.last + (longint'(1) << w.cfg.window_log2) + WRITE_EDGE;
+        wait_slot(w.last + EVENT_EDGE + 1);
+        env.apb.idle_chance = 0.0;
+        rd(ADDR_OG_COUNT, data);
+        read_first_channels(offset_after, gain_after);
+        env.apb.idle_chance = idle;
+        check(last_apb_slot() < next_write, $sformatf(
+              "%s: working set read at slot %0d, before the write-backs of the next window (%0d)",
+              tag,
+              last_apb_slot(),
+              next_write
+              ));
+        done = 1;
+        for (int g = 0; g < groups; g++) begin
+          int now = int'(data[16*g+:16]);
+          bit changed = 0;
+          for (int c = 0; c < k; c++)
+          if (offset_after[g*k+c] != offset_before[g*k+c] || gain_after[g*k+c] != gain_before[g*k+c])
+            changed = 1;
+          if (now == previous[g] + 1 && previous[g] >= late - 1 && previous[g] <= late + 1) begin
+            int run = previous[g] - late + 1;
+            seen[g][run] = 1;
+            if (run == 1)
+              check(!changed, $sformatf(
+                    "%s group %0d: the first late run (n = %0d) takes no window and writes nothing",
+                    tag,
+                    g,
+                    previous[g]
+                    ));
+            else
+              check(changed, $sformatf(
+                    "%s group %0d: the run at n = %0d takes a window and moves the working set",
+                    tag,
+                    g,
+                    previous[g]
+                    ));
+          end
+          previous[g] = now;
+          if (now <= late + 1) done = 0;
+        end
+        offset_before = offset_after;
+        gain_before   = gain_after;
+      end
+      for (int g = 0; g < groups; g++)
+        check(seen[g][1] && seen[g][2] && (late == 0 || seen[g][0]), $sformatf(
+              "%s group %0d: runs at n = %0d to %0d each seen alone (%0d%0d%0d)",
+              tag,
+              g,
+              late - 1,
+              late + 1,
+              seen[g][0],
+              seen[g][1],
+              seen[g][2]
+              ));
+    endtask
 
     task check_against_frontend();
       int offset[LANES];
@@ -3265,10 +3398,11 @@ package tic_tests_pkg;
       decided = sb.model.decisions;
       loops   = sb.model.loop_runs;
       check_loop_count({tag, " start"}, first_count);
-      wait_decisions(200);
+      check_late_start(tag);
+      wait_decisions(windows);
       read_working_set_all();
       read_plane_status();
-      check(sb.model.loop_runs - loops >= 180 * (LANES / channels()), $sformatf(
+      check(sb.model.loop_runs - loops >= windows * 9 / 10 * (LANES / channels()), $sformatf(
             "%s: loops ran on %0d of %0d windows",
             tag,
             sb.model.loop_runs - loops,
@@ -3276,12 +3410,13 @@ package tic_tests_pkg;
             ));
       check_loop_count(tag, count);
       for (int g = 0; g < LANES / channels(); g++) begin
-        check(count[g] - first_count[g] >= 180, $sformatf(
-              "%s group %0d: OG_COUNT rose from %0d to %0d over 200 windows",
+        check(count[g] - first_count[g] >= windows * 9 / 10, $sformatf(
+              "%s group %0d: OG_COUNT rose from %0d to %0d over %0d windows",
               tag,
               g,
               first_count[g],
-              count[g]
+              count[g],
+              windows
               ));
       end
       check_against_frontend();
@@ -3307,9 +3442,18 @@ package tic_tests_pkg;
       wr(ADDR_ACQ_SETTLED, 255);
       // A gain loop at GAIN_SHIFT 2 removes c / (n + 1) of the error per window with c below one,
       // so its error falls slower than 1 / n and misses the accuracy checks after 200 windows.
-      set_og(1, 1);
+      // Larger shifts hold the loop gain at 2^-SHIFT until n + 1 reaches 2^SHIFT, so they need
+      // more windows (+WINDOWS) for the same checks.
+      set_og(offset_shift, gain_shift, og_ramp);
       set_est(1, beta);
-      note($sformatf("BETA_K %0d", beta));
+      note($sformatf(
+           "BETA_K %0d, OFFSET_SHIFT %0d, GAIN_SHIFT %0d, OG_RAMP %0d, %0d windows per mode",
+           beta,
+           offset_shift,
+           gain_shift,
+           og_ramp,
+           windows
+           ));
       converge("single", single);
       check_loop_count("single before the switch", single);
       switch_mode_now(1);
@@ -3328,8 +3472,10 @@ package tic_tests_pkg;
             back[0],
             back[1]
             ));
-      check(sb.model.seq[0][0].state == SEQ_SETTLE && sb.model.seq[1][0].state == SEQ_SETTLE,
-            "no acquisition started");
+      // Runs of more than ACQ_SETTLED (255) windows go on into acquisition
+      if (back[0] < 255 && dual[0] < 255)
+        check(sb.model.seq[0][0].state == SEQ_SETTLE && sb.model.seq[1][0].state == SEQ_SETTLE,
+              "no acquisition started");
     endtask
   endclass
 
@@ -4663,6 +4809,8 @@ package tic_tests_pkg;
   `include "tic_tests_cal.svh"
   `include "tic_tests_track.svh"
   `include "tic_tests_audit.svh"
+  `include "tic_tests_settings.svh"
+  `include "tic_tests_gls.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4766,6 +4914,8 @@ package tic_tests_pkg;
         test = cal_test_for(name, vif, longint'(seed));
         if (test == null) test = track_test_for(name, vif, longint'(seed));
         if (test == null) test = audit_test_for(name, vif, longint'(seed));
+        if (test == null) test = settings_test_for(name, vif, longint'(seed));
+        if (test == null) test = gls_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
