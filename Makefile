@@ -458,21 +458,56 @@ pnr-report-check:
 	rm -rf $$dir; echo "pnr report check passed"
 
 # GATE LEVEL
-# The synthesized tic_out netlist of the small build runs in Icarus from unknown register values,
-# with the platform's cell models and the testbench's RAM models. GLS_NETLIST can name the routed
-# netlist of make pnr instead.
-GLS_NETLIST ?= $(BUILD)/synth/small/tic_out/results/asap7/tic_out_small/base/1_2_yosys.v
+# Netlists of the small build run in Icarus from unknown register values, with the platform's cell
+# models and the testbench's RAM models. GLS_SYNTH is the small build's synthesis folder, as make
+# synth-assembled-small leaves it, and a missing netlist fails the target. The tic_out netlist runs
+# its own testbench, and GLS_NETLIST can name the routed netlist of make pnr instead. The assembled
+# top (top.v with every unit netlist) replays GLS_TEST: the Verilator testbench runs it with
+# +GLS_DUMP, which writes the pins and the model's expected outputs of every edge, and
+# tic_top_gls.sv drives the netlist with those inputs and compares its outputs. Icarus takes about
+# 100 s and 7.6 GB to build the small top and 8 minutes and 3 GB to run gls_top on it.
+GLS_SYNTH ?= $(BUILD)/synth/small
+GLS_NETLIST ?= $(GLS_SYNTH)/tic_out/results/asap7/tic_out_small/base/1_2_yosys.v
+GLS_TOP_NETLISTS = $(GLS_SYNTH)/assembled/top.v \
+	$(foreach unit,$(ASSEMBLED_UNITS),$(GLS_SYNTH)/$(unit)/results/asap7/$(unit)_small/base/1_2_yosys.v)
+GLS_TEST ?= gls_top 1
+GLS_DIR = $(BUILD)/gls
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TIME = /usr/bin/time -f "=== $(1): %e s, %M kB peak" -a -o $(GLS_DIR)/time.log
 
-gls:
-	$(if $(filter command line,$(origin GLS_NETLIST)),,$(MAKE) --no-print-directory synth-small TOP=tic_out > /dev/null)
-	@mkdir -p $(BUILD)/gls
-	iverilog -g2012 -DTIC_SMALL -o $(BUILD)/gls/tic_out.vvp rtl/tic_pkg.sv dv/gls/tic_out_gls.sv \
-	  $(GLS_NETLIST) $(CELL_MODELS) $(FAKERAM_MODELS) > $(BUILD)/gls/build.log 2>&1 \
-	  || { cat $(BUILD)/gls/build.log; echo "gate-level build failed"; exit 1; }
-	vvp -n $(BUILD)/gls/tic_out.vvp | tee $(BUILD)/gls/tic_out.log
-	@grep -q "^TEST PASSED" $(BUILD)/gls/tic_out.log
+.PHONY: gls gls-out gls-top gls-netlists
+
+gls: gls-out gls-top
+
+gls-netlists:
+	@for netlist in $(GLS_TOP_NETLISTS); do \
+	  test -f $$netlist || { echo "missing netlist $$netlist"; exit 1; }; \
+	done
+
+gls-out:
+	@test -f $(GLS_NETLIST) || { echo "missing netlist $(GLS_NETLIST)"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	iverilog -g2012 -DTIC_SMALL -o $(GLS_DIR)/tic_out.vvp rtl/tic_pkg.sv dv/gls/tic_out_gls.sv \
+	  $(GLS_NETLIST) $(CELL_MODELS) $(FAKERAM_MODELS) > $(GLS_DIR)/tic_out_build.log 2>&1 \
+	  || { cat $(GLS_DIR)/tic_out_build.log; echo "gate-level build of tic_out failed"; exit 1; }
+	vvp -n $(GLS_DIR)/tic_out.vvp | tee $(GLS_DIR)/tic_out.log
+	@grep -q "^TEST PASSED" $(GLS_DIR)/tic_out.log
+
+# The expected outputs come from the reference model, so the Verilator run must pass first.
+gls-top: gls-netlists tb-small
+	@mkdir -p $(GLS_DIR)/top
+	@rm -f $(GLS_DIR)/top/*.txt $(GLS_DIR)/time.log
+	BUILD=$(BUILD) TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_tests.sh --one small $(GLS_TEST) \
+	  +GLS_DUMP=$(GLS_DIR)/top
+	$(call GLS_TIME,iverilog tic_top) iverilog -g2012 -DTIC_SMALL -o $(GLS_DIR)/tic_top.vvp \
+	  rtl/tic_pkg.sv dv/gls/tic_top_gls.sv $(GLS_TOP_NETLISTS) $(CELL_MODELS) $(FAKERAM_MODELS) \
+	  > $(GLS_DIR)/tic_top_build.log 2>&1 \
+	  || { cat $(GLS_DIR)/tic_top_build.log; echo "gate-level build of the top failed"; exit 1; }
+	$(call GLS_TIME,vvp tic_top) vvp -n $(GLS_DIR)/tic_top.vvp +GLS_DIR=$(GLS_DIR)/top \
+	  | tee $(GLS_DIR)/tic_top.log
+	@tail -n 2 $(GLS_DIR)/time.log
+	@grep -q "^TEST PASSED" $(GLS_DIR)/tic_top.log
 
 clean:
 	rm -rf $(BUILD)
