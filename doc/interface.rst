@@ -965,7 +965,7 @@ test is the anti-windup. The frac(m) of write-back i (Write-backs and events) is
 E + 159 + i, one edge before the write, even if the port then drops the write. A calibration reset of
 the mode taken on slot n clears the fractions at edge n + 1, after a fraction kept at that edge.
 
-Once s of a group is at least 4, the tracker of the group runs one window late. Each run still finds
+Once s of a group is at least 8, the tracker of the group runs one window late. Each run still finds
 y(m) of its own window, with that window's weights, and keeps it. The update above then uses the y(m)
 kept by the group's previous run instead, and only if that run was late too, found y(m) (SP and SC_1
 not zero) and no generation change came between the two read points. Otherwise the group's working
@@ -976,12 +976,10 @@ taken only when the next window of its group qualifies and the tracker runs on i
 never across a mode switch, a calibration reset, a skew load or a reference change, each of which
 advances the generation. A group in TRACK sees no other clear of C.
 
-We chose 4 from the gain schedule. The reset weights and filter, like the sets of the estimator
-notes, keep every modal gain at or below 2, so a late update has a loop gain of at most 2^-3, and a
-loop with two windows of delay stays well damped at that gain. At larger gains a window that the next failing window marks as the start of an input
-change is diluted by the later windows within a few updates, and the extra delay would cost more. At
-the reset TRACK_INIT of 1 and with BLOCK_LOG2 - EST_W = 5 the first run already uses s = 6, so the
-tracker runs late from its first run, which takes no window.
+We chose 8 because a window taken at a gain of 2^-8 or less stays in d for hundreds of windows, while
+at larger gains the later windows dilute it within a few updates, and the delay of a late run slows
+the early, fast part of the schedule (estimator notes, Windows at a change of input). At the reset
+TRACK_INIT of 1 and with BLOCK_LOG2 - EST_W = 5, s reaches 8 at the 97th run of a group.
 
 Write-backs and events
 ----------------------

@@ -29,7 +29,7 @@ module tic_track
   localparam int unsigned Y_SAT = 2 ** (DIV_QUO_W - 1) - 1;
   localparam lane_idx_t MASK_SINGLE = lane_idx_t'(LANES - 1);
   localparam lane_idx_t MASK_DUAL = lane_idx_t'(HALF_LANES - 1);
-  localparam logic [4:0] LATE_SHIFT = 5'd4;  // gains of 2^-4 and below
+  localparam logic [4:0] LATE_SHIFT = 5'd8;  // gains of 2^-8 and below
 
   typedef logic [HALF_SUM_W-1:0] half_sum_t;
   typedef logic [TOTAL_W-1:0] total_t;

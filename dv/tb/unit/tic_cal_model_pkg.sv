@@ -123,7 +123,7 @@ package tic_cal_model_pkg;
   // TRACKER
   // What the tracker keeps from one read point to the next: y of the last run of each group, and
   // whether that window waits to be taken.
-  localparam int unsigned TRACK_LATE_SHIFT = 4;
+  localparam int unsigned TRACK_LATE_SHIFT = 8;
 
   typedef struct {
     wide_t kept[LANES];

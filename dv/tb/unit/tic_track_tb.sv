@@ -389,19 +389,19 @@ module tic_track_tb;
     run_case("late run after a generation change, next window", 1);
     directed_request(MODE_SINGLE, 5'd3, 5'd3);
     run_case("early run after a late one", 0);
-    directed_request(MODE_SINGLE, 5'd4, 5'd4);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("first late run after an early one", 0);
-    directed_request(MODE_DUAL, 5'd6, 5'd2);
+    directed_request(MODE_DUAL, 5'd10, 5'd2);
     run_case("dual, group 0 late, group 1 early", 0);
-    directed_request(MODE_DUAL, 5'd6, 5'd6);
+    directed_request(MODE_DUAL, 5'd10, 5'd10);
     run_case("dual, group 0 takes its window", 1);
-    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, both groups take, then a generation change", 2, 1'b1);
-    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, after a generation change within a run", 0);
     skip_read();
     skip_read();
-    directed_request(MODE_DUAL, 5'd7, 5'd7);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, after two failed windows", 0);
   endtask
 
