@@ -1488,11 +1488,11 @@ the start of a corner, and in large single seed 1 it left 0.0015 Ts RMS after co
 0.00005 Ts at the baseline, which alone predicts -77.2 dBc. In large dual seed 1 it predicted
 -74.9 dBc for group 1 after corner 2.
 
-We therefore let the tracker run one window late as well, once its gain shift has reached 4
-(Tracking in the interface specification). Each run keeps y(m) of its own window, and the next run
-of the group updates from it, so a window is taken only when the next one qualifies. At the reset
-settings the shift is 6 from the first run, so the tracker always runs late, and so it does in the
-drift tests (TRACK_INIT 4). The table compares the RTL before and after this change alone, on the
+We therefore let the tracker run one window late as well (Tracking in the interface specification).
+Each run keeps y(m) of its own window, and the next run of the group updates from it, so a window is
+taken only when the next one qualifies. We first started the late runs at gain shift 4. At the reset
+settings the shift is 6 from the first run, so the tracker always ran late, and so it did in the
+drift tests (TRACK_INIT 4). The table compares the RTL before and after that change alone, on the
 same runs (``scripts/run_tests.sh --one <build> <test> 1``). The sampling error is the residual that
 the run prints at the end of each corner, the largest over the corners and groups.
 
@@ -1572,6 +1572,56 @@ Single groups move both ways, the eq. (15) RMSE by 0.87 to 1.06 times and the re
 of lag against 0.00025 to 0.00034 Ts before, with bounds of 0.00045 to 0.00060 Ts. The extra window of
 delay adds one window to the loop's time constant, which is several tens of windows at the floor of
 these tests.
+
+With the late runs from shift 4 on, ``cal_spurs_dual`` small seed 20 (tones at 0.240 and 0.124 fs)
+missed the spur target with -68.9 dBc, against -71.4 dBc without late runs. We did not isolate the
+cause beyond the schedule: the late runs delay every update and skip the windows before a failing
+one, which matters most while the gain is still large. We therefore start the late runs at shift 8,
+where a window taken wrongly would stay in d for hundreds of windows. The runs below were made with
+the shift as the only change (``scripts/run_tests.sh``, seed 1 unless named).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - No late runs
+     - From shift 4
+     - From shift 8
+   * - small ``cal_spurs_dual`` 20, worst spur
+     - -71.42 dBc
+     - -68.93 dBc
+     - -72.03 dBc
+   * - small ``cal_spurs_dual`` 10, worst spur
+     - -75.07 dBc
+     - -72.61 dBc
+     - -74.81 dBc
+   * - small ``cal_corners_single``, worst spur after a corner
+     - -74.22 dBc
+     - -82.65 dBc
+     - -82.64 dBc
+   * - small ``cal_corners_dual``, worst spur after a corner
+     - -70.35 dBc
+     - -70.22 dBc
+     - -70.27 dBc
+   * - large ``cal_corners_single``, worst spur after a corner
+     - -75.97 dBc
+     - -81.28 dBc
+     - -81.28 dBc
+   * - large ``cal_corners_dual``, worst spur after a corner
+     - -72.94 dBc
+     - -80.32 dBc
+     - -80.30 dBc
+   * - small ``cal_rmse_dual``, residual per group
+     - 0.00054, 0.00283 Ts
+     - 0.00025, 0.00248 Ts
+     - 0.00051, 0.00254 Ts
+   * - small ``cal_rmse_single``, residual
+     - 0.00294 Ts
+     - 0.00271 Ts
+     - 0.00290 Ts
+
+At shift 8 the drift tests, whose floor is 6, never run late, and their lag is that of the tracker
+without late runs.
 
 Skew RMSE of the present design
 -------------------------------
