@@ -139,7 +139,7 @@ module tic_track
   end
 
   // LATE RUNS
-  // From a gain of 2^-4 on, a run keeps y of its own window and updates from the y kept at the run
+  // From a gain of 2^-8 on, a run keeps y of its own window and updates from the y kept at the run
   // before, so a window is taken only when the next read point runs the group too. Any change of
   // the generation in between, which every restart, skew load and reference change makes, drops it.
   assign present = req_i.mode == MODE_DUAL ? req_i.groups : {1'b0, req_i.groups[0]};
