@@ -410,16 +410,32 @@ $(addprefix synth-assembled-,$(BUILDS)): synth-assembled-%:
 	  $(foreach unit,$(ASSEMBLED_UNITS),--unit $(unit)=$(BUILD)/synth/$*/$(unit)/report.txt) | tee $$dir/report.txt
 
 # LAYOUT
-# The stock flow takes one unit of a build (TOP) from the synthesis settings through floorplan,
+# The stock flow takes one module of a build (TOP) from the synthesis settings through floorplan,
 # placement, clock tree and routing at the WC and BC corners, and pnr_report.py reads its reports.
-# A whole build is far past the memory of one machine, so make pnr lays out the units of PNR_UNITS
-# one after another. A unit with a RAM macro gets a fixed die (TIC_DIE_SIZE_<unit>, in um), and so
-# does tic_ctx, whose 4,740 pins need a perimeter of 455 um where its cells at 40% fill a die of 90 um.
+# A whole build is far past the memory of one machine, so make pnr lays out the modules of PNR_UNITS
+# one after another: every unit below 40,000 cells whole, and the larger units module by module,
+# with a module that is repeated per lane laid out once.
+# A unit with PNR_BLACKBOXES_<unit> is laid out without those modules. They are synthesized as black
+# boxes, and syn/pnr_glue.tcl turns their pins into ports of the unit, which are timed like every
+# other port.
+# The die follows the utilization and the pin count (syn/pnr_floorplan.tcl) unless
+# TIC_DIE_SIZE_<unit> fixes it in um, as for the RAM macros of tic_out.
 PNR_BUILD ?= small
-PNR_UNITS ?= tic_out
+PNR_UNITS ?= tic_out tic_ingest tic_ctx tic_csr tic_trim tic_qual \
+	tic_fd_fir tic_fd_lane tic_fdcorr \
+	tic_offgain_lane tic_og_est tic_og_loop tic_og_win tic_offgain \
+	tic_msd_lane tic_msd_est tic_msd_sums tic_msd \
+	tic_solve tic_track_error tic_track_ring tic_track tic_calseq
+PNR_BLACKBOXES_tic_fdcorr = tic_fd_fir tic_fd_lane
+PNR_BLACKBOXES_tic_offgain = tic_offgain_lane tic_og_est tic_og_loop tic_og_win
+PNR_BLACKBOXES_tic_msd_est = tic_msd_lane
+PNR_BLACKBOXES_tic_msd = tic_msd_est tic_msd_sums
+PNR_BLACKBOXES_tic_track = tic_track_error tic_track_ring
+PNR_BLACKBOXES_tic_calseq = tic_solve tic_track
 TIC_DIE_SIZE_tic_out ?= 140
-TIC_DIE_SIZE_tic_ctx ?= 125
 PNR_DIR = $(BUILD)/pnr/$*/$(TOP)
+PNR_BLACKBOXES = $(PNR_BLACKBOXES_$(TOP))
+PNR_GLUE = $(PNR_DIR)/glue
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(JOBS) \
 	WORK_HOME=$(abspath $(PNR_DIR)) TIC_ROOT=$(CURDIR) TIC_FILELIST=$(CURDIR)/$(RTL_F_$*) \
@@ -432,11 +448,31 @@ pnr:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
+# The black boxes keep no parameters, so that the netlist reads them as plain modules, and their
+# instance names lose the generate brackets that would end up in port names.
 $(addprefix pnr-,$(BUILDS)): pnr-%:
 	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not name the flow scripts"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	@echo "=== pnr $* $(TOP): $(PNR_DIR)/flow.log"
-	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $* $(TOP) failed"; exit 1; }
+ifneq ($(PNR_BLACKBOXES),)
+	@mkdir -p $(PNR_GLUE)
+	@$(PNR_FLOW) WORK_HOME=$(abspath $(PNR_GLUE)) SYNTH_BLACKBOXES="$(PNR_BLACKBOXES)" \
+	  $(abspath $(PNR_GLUE))/results/asap7/$(TOP)_$*/base/1_2_yosys.v > $(PNR_GLUE)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_GLUE)/synth.log; echo "synthesis of the $(TOP) glue failed"; exit 1; }
+	@perl -0pe 's/^(  \S+) #\(\n.*?^  \) (\S+ +\()$$/$$1 $$2/gms' \
+	  $(PNR_GLUE)/results/asap7/$(TOP)_$*/base/1_2_yosys.v \
+	  | perl -pe 's/^(  (?:$(subst $(space),|,$(strip $(PNR_BLACKBOXES)))) )\\(\S+)/my $$p = $$1; $$p . ($$2 =~ s#\W#_#gr)/e' \
+	  > $(PNR_GLUE)/blackboxes.v
+	@TIC_TOP=$(TOP) TIC_BLACKBOXES="$(PNR_BLACKBOXES)" TIC_GLUE_NETLIST=$(PNR_GLUE)/blackboxes.v \
+	  TIC_GLUE_OUT=$(abspath $(PNR_GLUE)).v \
+	  TIC_VERILOG_FILES="$$($(PNR_FLOW) print-VERILOG_FILES | sed -n 's/^VERILOG_FILES: //p')" \
+	  TIC_DEFINES="$$($(PNR_FLOW) print-VERILOG_DEFINES | sed -n 's/^VERILOG_DEFINES: //p')" \
+	  TIC_LIBS="$$($(PNR_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  yosys -q -l $(PNR_GLUE)/glue.log -c syn/pnr_glue.tcl > /dev/null \
+	  || { tail -n 20 $(PNR_GLUE)/glue.log; echo "the $(TOP) glue netlist failed"; exit 1; }
+endif
+	@$(PNR_FLOW) $(if $(PNR_BLACKBOXES),SYNTH_NETLIST_FILES=$(abspath $(PNR_GLUE)).v) finish \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $* $(TOP) failed"; exit 1; }
 	$(PYTHON) scripts/pnr_report.py $(PNR_DIR) $(TOP)_$* | tee $(PNR_DIR)/report.txt
 
 # The report script must accept the complete fixture, and exit with status 2 once any one of its
@@ -446,7 +482,7 @@ PNR_SECTIONS := "^WC setup" "^WC hold" "^BC setup" "^BC hold" "^power WC" "^powe
 	drc_errors instance__area instance__utilization
 
 pnr-report-check:
-	@dir=$(BUILD)/pnr_report_check; \
+	@mkdir -p $(BUILD); dir=$(BUILD)/pnr_report_check; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_FIXTURE) fixture > /dev/null \
 	  || { echo "the complete fixture was rejected"; exit 1; }; \
 	for section in $(PNR_SECTIONS); do \

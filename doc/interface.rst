@@ -53,6 +53,13 @@ boundary between two units, so a path between units has one owner:
 
 The assembled top (every unit netlist read beside the top) decides whether a path meets.
 
+Units past 40,000 cells are laid out module by module, and every module laid out alone is timed with
+the same 470 ps outside each port, as is a unit's own logic with its large modules cut out. Most
+ports at such a cut are registered on one side. That side needs less than 470 ps (a clock-to-output
+or setup time and the wire), and the side with logic has the rest of the period, as at a boundary
+between units. A cut port with logic on both sides is not bounded by the two layouts together, and
+its paths are timed whole only before placement, in the unit's own synthesis.
+
 Ports
 =====
 
