@@ -38,20 +38,28 @@ Targets missed
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- ABC's speed script stops on an internal assertion in tic_msd_sums of the large build, so a large
-  build that holds tic_msd is mapped with the flow's area script (``syn/config.mk``), and its timing is
-  that of an area mapping.
-- Layout (``make pnr``, small build): tic_out meets at both corners. tic_ingest (4,732 cells) routed
-  with 0 DRC violations and +1146.5 ps of setup slack (WC), but one endpoint misses hold at BC by
-  0.2 ps with the reset hold margin of 20 ps. A second run with ``HOLD_SLACK_MARGIN=40`` stopped in
-  clock tree synthesis, where the flow's hold repair reached its buffer limit after 1,157 hold
-  buffers, so -0.2 ps at BC is the best figure. tic_ctx (about 23,800 cells, laid out from its RTL
-  before the working sets were split per lane and before the generation hand-over, with a fixed die of
-  125 um for its 4,740 pins) passed placement, clock tree synthesis and global routing and was in its
-  second detailed routing pass (7,873 violations, 10.6 GB) when this list was written, so its slack,
-  DRC and power figures are not in. The tops are not laid out: their units add up to 709,630 cells in
-  the small build, and detailed routing of tic_ctx alone took 10 GB, so neither top fits this machine
-  whole.
+- Layout (``make pnr``, small build): not every part of the small build is in a layout that meets.
+  The layouts that finished all meet (README, Layout). tic_ctx (4,740 pins) did not route in two
+  attempts: on a 125 um die detailed routing still had 7,873 violations in its second pass at
+  10.6 GB, and on a 180 um die it ran out of memory at 12.1 GB in its first pass. Detailed-routing
+  memory grows with the die (2.4 GB at 44 um, 7.2 GB at 124 um), and the pins set the die.
+- Layout: tic_csr (5,778 pins, 145 um die) stopped in clock tree synthesis when hold repair reached
+  the resizer's buffer limit (6,026 buffers). The 2,174 endpoints, worst -59.8 ps before repair, are
+  snapshot registers fed straight from input ports with a minimum input delay of 0. One attempt.
+- Layout: tic_og_est (45,347 cells, 121 um die) had 15,829 router violations after its first
+  detailed-routing pass at 12.4 GB and was stopped to free the machine. One attempt.
+- Layout: not laid out yet: tic_trim, tic_qual, the own logic of tic_offgain (3,947 pins), tic_msd_est,
+  tic_msd_sums and tic_msd's own logic, tic_solve, tic_track_error, tic_track_ring, tic_track and
+  tic_calseq's own logic, and tic_out on the present RTL and SDC (it met on older RTL and the older
+  SDC). tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells) pass 40,000 cells and have no
+  lane parameter for a reduced size.
+- Layout: the fd_fir, fd_lane, fdcorr, offgain_lane and og_win layouts were made before the port
+  delays of ``syn/constraints.sdc`` were taken from a register's clock pin, and fd_fir from the RTL
+  before its lint sink became a width cast (proved equivalent by Yosys).
+- Layout: a one-off OpenSTA analysis of the unit syntheses, which the repository does not hold, found
+  451 port bits at the cuts inside units with more than 470 ps of logic on both sides, most of them
+  window inputs of tic_fd_fir behind the frame select of tic_fdcorr (up to 770 ps before the cut and
+  900 ps after it). Their paths are timed whole only before placement.
 
 Checks not yet in CI
 ====================
@@ -67,22 +75,14 @@ Checks not yet in CI
   ``make regress`` (``dv/regress.list``).
 - ``make pnr`` and ``make gls`` run outside CI. CI only checks that the layout report script rejects a
   report with a missing section (``make pnr-report-check``).
+- ``EST_WINDOW`` values 11 to 13, 15 and 16 are not run at the top level (10 and 14 are, in
+  ``qual_bounds``), because a window of 2^16 slots makes every decision cost 65,536 frames.
 
 Weaknesses found by reasoning or by a probe
 ===========================================
 
-- The skew tracker also runs on the window that holds the start of an input change, when that window
-  passes qualification and the next one fails. In ``cal_corners_single`` large 1 this leaves 0.0015 Ts
-  RMS of sampling error after the fs/K corner (-77 dBc on its own), and in ``cal_corners_dual`` large 1
-  group 1 reaches -72.9 dBc. The offset and gain loops no longer take such a window from loop shift 4
-  on, and the same late rule would apply to the tracker.
 - ``cal_experiment1`` traces 12 windows, so its independent loop check never reaches the late offset
   and gain loop runs (n of 15 and more). Those are checked by the scoreboard and by ``tic_offgain_tb``.
-- ``qual_cases`` small: no decided window has an output power between QUAL_POWER and about six times it,
-  so the test's own power-floor check is exercised near its bound only by the large dual-input silence
-  case. The scoreboard still compares every ``QUAL_STATUS`` read with the model.
-- The offset and gain loops keep a gain of about 1/(n + 1) from n + 1 = 2^SHIFT on for any
-  OFFSET_SHIFT or GAIN_SHIFT, but no top-level test runs them at a shift above 1 (``og_loops`` sets 1).
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
   with the old codes but corrected with the new set. The error is second order in the step and limited
   to the lanes next to the frame edge of one frame.
@@ -91,3 +91,18 @@ Weaknesses found by reasoning or by a probe
   200th iteration. The table meets the derivative error limit but is not a minimax optimum.
 - The register file model of the estimator delay assumes active-high enables and write mask, which the
   macro's Liberty file does not state.
+- After the clipping corner of ``cal_corners_dual`` small 1 the worst spur is -70.2 dBc, within the
+  target by 0.2 dB. The clipping windows pass qualification by design, and
+  the tracker's late rule does not change this.
+- Ports that carry unused fields of shared structs are still sunk to quiet lint: ``unused_window``
+  (tic_qual), ``unused_bank`` and ``unused_source`` (tic_fdcorr), ``unused_control`` (tic_capture),
+  ``unused_status`` (tic_csr_cal), ``unused_trim_next`` (tic_ctx), ``unused_tap`` (tic_msd),
+  ``unused_prev`` (tic_msd_pairs), ``unused_request`` (tic_trim_auto), ``unused_msd`` (tic_solve),
+  ``unused_reset`` (tic_est_delay) and ``unused_tag`` (tic_calseq, two tag bits of the small build).
+  Narrower port types would remove them but change tic_pkg, tic_top and both sides of each port.
+- ``msd_state_t.count`` of tic_msd reaches no logic (tic_csr sinks it), and ``slot_valid_i`` of tic_ctx
+  is read only by an assertion.
+- The shift widths ``LEFT_SHIFT_W``, ``RIGHT_SHIFT_W`` and ``ROUND_W`` are defined alike in tic_msd,
+  tic_msd_est and tic_msd_lane instead of once in tic_pkg.
+- tic_msd_pairs and tic_radix4_select are combinational and have no assertion macro. Their parents
+  (tic_msd, tic_div and tic_sqrt) assert the results.

@@ -59,7 +59,8 @@ the same frame.
 - Offset and gain loops on gated window sums of every channel, normalized to the group mean, with a gain
   that halves each time the loop count doubles (up to OG_RAMP halvings), 16 fraction bits per mode,
   rounding to nearest and leakage. Once a loop's gain is 2^-4 or less it runs one window late, so a window
-  that the next window's failure marks as the start of an input change is never taken. Open-loop
+  that the next window's failure marks as the start of an input change is never taken. The tracker
+  follows the same rule once its gain is 2^-8 or less. Open-loop
   acquisition per eq. (9) and (13) on a shared pipelined square root and divider, handed to the trims
   by automatic events; a normalized multi-lag tracker with ring solve, ring filter, halving gain with a
   floor, leakage and anti-windup, which keeps its statistics across tracking landings; tracking trim
@@ -109,9 +110,9 @@ run that is not marked known. It is not part of CI.
 | `format`, `format-check` | Verible formatting of `rtl/` and `dv/tb/`. |
 | `synth` | The stock OpenROAD flow's synthesis of each build (slang front end, RAM macros), hierarchical by default so that every lane module is mapped once, then OpenSTA on the assembled netlist at the slow corner, data pins only, with failing endpoints grouped by unit and an area table by unit. `TOP=<unit>` synthesizes one unit, `SYNTH_HIERARCHICAL=0` the flat netlist. Not part of CI. |
 | `synth-assembled-<build>` | Each unit of `tic_top` synthesized alone as `synth` with `TOP=<unit>` does (again where its netlist is older than a file that the unit reads, `scripts/unit_sources.py`), the top synthesized with the units as black boxes, then OpenSTA on the top with the unit netlists beside it at the slow corner, data pins only. `scripts/synth_report.py` prints the area of every unit, the build total, the worst and total negative slack and the failing endpoints by start and end unit, and fails on a missing section, an unparsed line or negative slack. Not part of CI. |
-| `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on the units of `PNR_UNITS` of the small build, and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
+| `pnr` | The stock flow from synthesis to routing (WC and BC corners, RAM macros with a halo) on each layout of `PNR_UNITS` of the small build (a unit, a module of a unit past 40,000 cells, or a unit's own logic with those modules as black boxes, see Layout), and `scripts/pnr_report.py`, which prints setup and hold slack per corner, area, utilization, DRC count and power and fails on a missing section, negative slack or a DRC violation. Not part of CI. |
 | `pnr-report-check` | Checks that the layout report script rejects a fixture report with any one section removed. |
-| `gls` | The synthesized tic_out netlist in Icarus from unknown state, with the platform's cell models. Not part of CI. |
+| `gls` | The assembled netlist of the small build (`GLS_SYNTH`, by default that of `make synth-assembled-small`) and the tic_out netlist in Icarus from unknown state, with the platform's cell models. The top replays `gls_top`, whose stimulus and expected outputs the Verilator testbench's reference model writes. Not part of CI. |
 | `budget` | Reruns the blind spur misses (`BUDGET_RUNS`) with `+BUDGET` and `BUDGET_ARGS`, for example `+TRUTH_OG` or `+TRUTH_SKEW`, and prints per channel the offset, gain and sampling error left against the front end's truth and the spur each predicts (`dv/python/tic_budget.py`). Not part of CI. |
 | `rmse-long` | The skew RMSE tests for `RMSE_FRAMES` frames (2^20 by default), printing the frame count from which each group holds 0.002 Ts. Not part of CI. |
 | `regress` | The calibration regression described above, on both builds. Not part of CI. |
@@ -128,18 +129,18 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -77.9 dBc (small, single, seed 10), -71.4 dBc (small, dual, seed 20), -81.5 dBc (large, single), -80.3 dBc (large, dual) | `make regress` (54 of the runs also in `make test`; cal_spurs_single, cal_spurs_dual) |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -76.7 dBc (small, single, seed 10), -72.0 dBc (small, dual, seed 20), -81.5 dBc (large, single, seed 19), -80.3 dBc (large, dual, seed 4) | the spur lines of `make regress` (54 of the runs also in `make test`; cal_spurs_single, cal_spurs_dual), run with `scripts/run_tests.sh` |
 | Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0045 (K = 8), 0.0056 (K = 16), 0.0109 Ts (K = 32), 1.10 to 1.49 times the tracker theory, 0.0079 Ts at K = 32 over seeds 7 to 30 (1.08 times), because one spatial mode pair holds 61% of the error at K = 32; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0117 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
 | Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 327,680 and 573,440 frames (K = 4, two groups), 475,136 (K = 8), 933,888 and 507,904 (K = 16) and 884,736 frames (K = 32); the block's own estimate does not hold it within 2^20 frames at any K (0.0040 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -76.4 to -83.3 dBc in every case, and -82.3 to -84.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
-| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -74.2 to -86.1 dBc, small dual-input -70.4 to -85.0 dBc (clipping corner worst), large single-input -76.0 to -79.0 dBc, large dual-input -72.9 to -77.0 dBc | `make test` (cal_corners_single, cal_corners_dual) |
+| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -82.7 to -86.1 dBc, small dual-input -70.2 to -85.0 dBc (clipping corner worst), large single-input -81.3 to -83.6 dBc, large dual-input -80.3 to -82.9 dBc; the largest sampling error left after a corner 0.00007 to 0.00037 Ts | `make test` (cal_corners_single, cal_corners_dual) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps, and within 2^17 frames on Gaussian input no rule on the block's estimates moves every step toward its true step (doc/estimator.rst, Step information within 2^17 frames) | `make test` (track_learn_single, track_learn_dual), `dv/python/tic_learn_bound.py` on `make rmse-long RMSE_ARGS="+BUDGET +LEARN_LOG"` |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00052 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, spurs after the ramp -81.0 to -83.9 dBc; 0.00128 to 0.00160 Ts left at 9 and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); TRACK_FLOOR 7 misses -70 dBc in two of the 80 spur runs, so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +341.9 ps (inside tic_calseq's tracker), large +196.9 ps (tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +82.9 ps and tic_qual +342.2 ps, large tic_msd +455.2 ps | `make synth-assembled-small`, `make synth-assembled-large` |
-| Layout of tic_out (small build), WC and BC corners | no negative slack, no DRC violation | setup +1361 ps (WC), hold +39.8 ps (WC) and +2.6 ps (BC), 0 DRC violations, 2,084 um^2 (1,780 in the RAM macros), 2.96 mW (WC) | `make pnr` |
-| Layout of tic_ingest and tic_ctx (small build), WC and BC corners | no negative slack, no DRC violation | tic_ingest routed with 0 DRC violations, setup +1146.5 ps (WC) and +1476.2 ps (BC), hold +32 ps (WC) and -0.2 ps at one BC endpoint (missed, known issue), 759 um^2 at 48.5% utilization, 0.69 mW (WC); tic_ctx not finished (in detailed routing at 10.6 GB, known issue) | `make pnr PNR_UNITS=tic_ingest`, `make pnr PNR_UNITS=tic_ctx` |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +396.3 ps, large +223.3 ps (both tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +109.3 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
+| Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | met by every layout that finished (tic_ingest, tic_fdcorr, parts of tic_offgain and tic_msd, table under Layout); tic_og_est, tic_ctx and tic_csr did not route or stopped in clock tree synthesis, and the other units are not laid out yet (known issue) | `make pnr PNR_UNITS=<layout>` |
+| Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers) matches the reference model's expected outputs with 0 mismatches; Icarus took 87 s and 7.6 GB to build and 473 s and 3.0 GB to run | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.4% of lines, 98.5% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
@@ -148,6 +149,12 @@ Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The f
 reset estimator and the tracker theory that of the reset tracker (`make theory`), the residual and the
 own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the last two columns the
 2^20-frame runs of seed 1 (`make regress`).
+
+The figures of the skew RMSE rows, this table, the switch-back spurs, the learned trim step, the skew
+drift and the lowest-floor setting were measured on the RTL before the tracker ran one window late
+from gain shift 8 on, the one change since that moves a calibration figure, and have not been measured
+again. The runs of `make test` among them still check their targets on the present RTL. The corner and
+spur rows were measured on the present RTL.
 
 | K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
 |---|---:|---:|---:|---:|---|---|
@@ -158,38 +165,36 @@ own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the las
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. Both builds are timed whole before placement, from their unit netlists. Of the layout,
-tic_out of the small build meets, tic_ingest misses hold by 0.2 ps at one endpoint and tic_ctx has not
-finished.
+only tic_ingest, tic_fdcorr and parts of tic_offgain and tic_msd are in layouts that meet.
 
 ## Area
 
 Every unit of both builds, each synthesized alone with its lanes kept as one module (the unit runs of
 `make synth-assembled-small` and `make synth-assembled-large`, which are `make synth-<build> TOP=<unit>`),
 ASAP7 slow corner, before placement, on the present RTL. Macros are RAM macros and register files. The
-run column gives each job's wall time and peak memory on this 8-core machine, with up to seven jobs and
-the simulations of other work running beside it, so a job alone takes less time.
+run column gives the wall time and peak memory of the flow's synthesis steps on this 8-core machine,
+with up to twelve jobs and two layouts running beside them.
 
 | Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Small run | Large cells | Large area (um^2) | Large flip-flops | Large macros | Large run |
 |---|---:|---:|---:|---:|---|---:|---:|---:|---:|---|
-| tic_msd | 195,320 | 24,818 | 12,106 | 2 | 39 min, 0.7 GB | 1,141,090 | 128,480 | 39,646 | 8 | 47 min, 3.9 GB |
-| tic_calseq | 167,179 | 22,564 | 16,965 | 0 | 72 min, 0.7 GB | 258,648 | 35,194 | 30,580 | 0 | 134 min, 1.0 GB |
-| tic_offgain | 138,941 | 17,726 | 10,818 | 0 | 7 min, 0.6 GB | 386,660 | 48,991 | 30,772 | 0 | 14 min, 1.4 GB |
-| tic_fdcorr | 92,020 | 11,969 | 5,656 | 0 | 21 min, 0.5 GB | 365,695 | 47,611 | 22,408 | 0 | 21 min, 1.1 GB |
-| tic_qual | 35,363 | 4,700 | 3,291 | 0 | 64 min, 0.4 GB | 47,941 | 6,619 | 5,627 | 0 | 73 min, 0.4 GB |
-| tic_trim | 31,575 | 3,903 | 2,249 | 0 | 6 min, 0.4 GB | 140,766 | 16,510 | 8,603 | 0 | 33 min, 0.9 GB |
-| tic_ctx | 23,823 | 3,094 | 3,485 | 0 | 1 min, 0.3 GB | 81,565 | 10,840 | 13,567 | 0 | 6 min, 0.5 GB |
-| tic_csr | 19,374 | 2,656 | 3,186 | 0 | 7 min, 0.3 GB | 73,141 | 9,353 | 10,160 | 0 | 24 min, 0.5 GB |
-| tic_ingest | 4,732 | 635 | 744 | 0 | 2 min, 0.3 GB | 36,725 | 4,226 | 2,968 | 0 | 8 min, 0.4 GB |
-| tic_out | 1,298 | 1,898 | 171 | 2 | 2 min, 0.3 GB | 4,356 | 6,407 | 579 | 3 | 1 min, 0.3 GB |
+| tic_msd | 192,175 | 24,480 | 12,090 | 2 | 4 min, 0.7 GB | 706,638 | 89,197 | 39,582 | 8 | 14 min, 1.9 GB |
+| tic_calseq | 168,883 | 22,795 | 17,189 | 0 | 9 min, 0.8 GB | 263,842 | 35,880 | 31,426 | 0 | 11 min, 1.0 GB |
+| tic_offgain | 138,988 | 17,750 | 10,802 | 0 | 3 min, 0.6 GB | 386,573 | 49,160 | 30,708 | 0 | 6 min, 1.2 GB |
+| tic_fdcorr | 92,188 | 11,952 | 5,656 | 0 | 2 min, 0.5 GB | 366,367 | 47,539 | 22,408 | 0 | 2 min, 1.1 GB |
+| tic_qual | 35,441 | 4,709 | 3,291 | 0 | 3 min, 0.4 GB | 48,144 | 6,635 | 5,627 | 0 | 4 min, 0.4 GB |
+| tic_trim | 30,223 | 3,759 | 2,249 | 0 | 2 min, 0.4 GB | 141,660 | 16,588 | 8,603 | 0 | 7 min, 1.0 GB |
+| tic_ctx | 23,823 | 3,094 | 3,485 | 0 | 1 min, 0.4 GB | 81,565 | 10,840 | 13,567 | 0 | 2 min, 0.5 GB |
+| tic_csr | 19,687 | 2,673 | 3,186 | 0 | 1 min, 0.4 GB | 73,098 | 9,334 | 10,160 | 0 | 3 min, 0.5 GB |
+| tic_ingest | 4,732 | 635 | 744 | 0 | 1 min, 0.3 GB | 36,725 | 4,226 | 2,968 | 0 | 2 min, 0.4 GB |
+| tic_out | 1,298 | 1,898 | 171 | 2 | 1 min, 0.3 GB | 4,356 | 6,407 | 579 | 3 | 1 min, 0.3 GB |
 | tic_rst_sync | 5 | 1 | 2 | 0 | 1 min, 0.3 GB | 5 | 1 | 2 | 0 | 1 min, 0.3 GB |
-| total | 709,630 | 93,964 | 58,673 | 4 | | 2,536,592 | 314,232 | 164,912 | 11 | |
+| total | 707,443 | 93,746 | 58,865 | 4 | | 2,108,973 | 275,807 | 165,630 | 11 | |
 
 The sample path and the estimators dominate. tic_msd, tic_offgain, tic_fdcorr and tic_calseq hold 84% of
 the small build's cells, because every lane keeps wide accumulators with a live and a committed copy,
 every lane of the corrector has its own derivative FIRs and products, and the tracker of tic_calseq
-solves the ring. In the large build tic_msd alone holds 45% of the cells, mostly because a build that
-holds it is mapped with the flow's area script (known issue), which takes adders as ripple chains of
-small cells.
+solves the ring. In the large build tic_msd holds a third of the cells, most of them in the lag sums and
+accumulators of its 32 lanes.
 
 The estimators take every slot 33 slots after the tap. The wide part of that delay (every lane's
 16-bit output for 29 slots) is a ring in 64 x 64 register files. Synthesized alone on older RTL, it
@@ -200,6 +205,53 @@ and staging set of tic_ctx (3,360 bits small, 13,440 large), the committed estim
 commit and restore every lane between two slots (1,920 and 7,680 bits), the trim contexts, whose codes
 of both modes are read in parallel (928 and 3,712 bits), and the snapshot words, which take every lane
 in one cycle so that a snapshot comes from one window (2,168 and 8,672 bits).
+
+## Layout
+
+The small build is laid out with the stock flow at the WC and BC corners, from one config
+(`syn/pnr.mk`) and one SDC (`syn/constraints.sdc`). Units under 40,000 cells are laid out whole. The
+larger units are laid out as their large modules, with a module that repeats per lane laid out once,
+and as the unit's own logic with those modules cut out as black boxes. Their pins become ports under
+the same budget (`doc/interface.rst`, Builds and clock). A port bit that only passes a signal through
+the unit's own logic carries none of it and is left out. The die is sized for 40% utilization, or
+for 0.2 um of edge per pin where that is larger. Each row was made by `make pnr PNR_UNITS=<layout>`,
+and the cells are those of the layout's own synthesis. The tic_fd_fir, tic_fd_lane, tic_fdcorr,
+tic_offgain_lane and tic_og_win rows were made with the SDC before its port delays were taken from a
+register's clock pin, and tic_fd_fir from its RTL before a lint sink became a width cast (proved
+equivalent by Yosys).
+
+| Layout | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Area (um^2) | Utilization | Die (um) | Power WC (mW) | Result |
+|---|---:|---|---|---:|---:|---:|---:|---:|---|
+| tic_ingest | 4,732 | +1139.8 / +1554.7 | +41.1 / +18.6 | 0 | 727 | 46.4% | 44 | 0.68 | meets |
+| tic_fd_fir (one lane) | 5,740 | +916.6 / +1432.7 | +44.6 / +19.8 | 0 | 822 | 42.1% | 48 | 4.40 | meets |
+| tic_fd_lane (one lane) | 5,146 | +355.0 / +1179.9 | +45.7 / +22.7 | 0 | 648 | 41.4% | 44 | 2.46 | meets |
+| tic_fdcorr, own logic (tic_fd_fir and tic_fd_lane as black boxes) | 3,316 | +747.4 / +1063.1 | +58.0 / +23.4 | 0 | 663 | 4.6% | 124 | 0.67 | meets |
+| tic_offgain_lane (one of 24) | 2,084 | +594.4 / +1282.4 | +37.1 / +19.3 | 0 | 268 | 42.0% | 29 | 1.42 | meets |
+| tic_og_win | 13,842 | +750.1 / +1337.9 | +38.9 / +15.9 | 0 | 2,044 | 29.1% | 88 | 4.49 | meets |
+| tic_og_loop | 26,853 | +277.4 / +1367.5 | +36.9 / +14.6 | 0 | 3,915 | 42.7% | 100 | 8.78 | meets |
+| tic_msd_lane (one lane) | 16,177 | +551.1 / +1273.8 | +37.5 / +16.0 | 0 | 2,001 | 41.1% | 74 | 10.2 | meets |
+
+So tic_ingest and tic_fdcorr are in layouts that meet, and tic_offgain and tic_msd are in part. The
+rest of the small build is in no layout yet:
+
+- tic_og_est (45,347 cells) at 40% utilization on a 121 um die left 15,829 router violations after the
+  first detailed routing pass and 12,362 partway into the second, at 13.4 GB, and was stopped. It needs
+  a lower utilization, which needs more memory than this machine had free.
+- tic_ctx (4,740 pins) did not route in two attempts, both with the SDC before the present one. On a 125 um
+  die detailed routing still had 7,873 violations in its second pass at 10.6 GB, and on a 180 um die
+  it ran out of memory at 12.1 GB in the first pass. The memory of detailed routing grows with the die
+  (2.4 GB at 44 um for tic_ingest, 7.2 GB at 124 um for the own logic of tic_fdcorr), and the pins set
+  the die.
+- tic_csr (5,778 pins) stopped in clock tree synthesis, when hold repair reached the resizer's buffer
+  limit after 6,026 buffers. The 2,174 failing endpoints (worst -59.8 ps before repair) are snapshot
+  registers fed straight from input ports. That run put the pins on M4 to M7 at 0.1 um of edge each
+  for a 145 um die (`IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" TIC_PIN_PITCH=0.1` on the make line).
+- tic_trim, tic_qual, the own logic of tic_offgain and the modules of tic_msd and tic_calseq other
+  than those in the table were not laid out yet. The own logic of tic_offgain keeps 3,947 pins, which
+  need a die of 197 um. tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells) pass 40,000
+  cells and have no lane parameter for a reduced size.
+- tic_out met on older RTL (setup +1361 ps at WC, hold +39.8 ps at WC and +2.6 ps at BC, 0 DRC
+  violations, 2,084 um^2 of which 1,780 in the RAM macros, 2.96 mW) and was not laid out again.
 
 ## Known issues
 
