@@ -1623,11 +1623,11 @@ the shift as the only change (``scripts/run_tests.sh``, seed 1 unless named).
 At shift 8 the drift tests, whose floor is 6, never run late, and their lag is that of the tracker
 without late runs.
 
-Skew RMSE of the present design
--------------------------------
+Skew RMSE before the tracker's late runs
+----------------------------------------
 
 These are the figures of the RTL with the late offset and gain loop runs, window-mode MSD sums and the
-window-sum tracker, from ``make regress`` (reset settings, Gaussian input to 0.2 fs). The residual and
+window-sum tracker, before the tracker ran late, from ``make regress`` (reset settings, Gaussian input to 0.2 fs). The residual and
 the own estimate are the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the frame counts come
 from the 2^20-frame runs of seed 1.
 
