@@ -360,3 +360,14 @@ says. They are kept here so that every fix has its test.
        is the newest estimate of the analog move, and needs no second copy of every lane's step. The
        model follows it.
      - ``audit_generation`` (step writes between the read point and the request).
+   * - F14
+     - medium
+     - Corner inputs after convergence: the skew tracker took the window that holds the start of a
+       corner when it qualified and the next failed. 0.0015 Ts of sampling error stayed after the fs/K
+       corner in large single seed 1, and large dual seed 1 reached -72.9 dBc after a corner.
+     - Once a group's tracker gain shift is 8 or more, the tracker runs one window late and takes a
+       window only when the next one qualifies with no generation change in between. Late runs from
+       shift 4 on cost ``cal_spurs_dual`` small seed 20 its spur target (-68.9 dBc), so they start at 8.
+     - ``cal_corners_single``, ``cal_corners_dual`` (both builds), ``cal_spurs_dual`` small 20, unit
+       ``tic_track_tb`` (late runs taken, dropped after a failed window and after a generation
+       change).
