@@ -28,8 +28,16 @@ module tic_esq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The unit has no reset, so the check starts with the second edge.
-  `TIC_ESQ_ASSERT(a_half_square, 1'b1 ##1 1'b1 |-> esq_o == skew_square($past(skew_i)))
+  // The expected value is registered outside the property, because a function call inside it is a
+  // side effect to Verilator's coverage build. The unit has no reset, so the check starts with the
+  // second edge.
+  esq_t expected_q;
+
+  always_ff @(posedge clk_i) begin
+    expected_q <= skew_square(skew_i);
+  end
+
+  `TIC_ESQ_ASSERT(a_half_square, 1'b1 ##1 1'b1 |-> esq_o == expected_q)
 
   `undef TIC_ESQ_ASSERT
 `endif
