@@ -142,7 +142,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | met by every layout that finished (tic_ingest, tic_fdcorr, parts of tic_offgain and tic_msd, table under Layout); tic_og_est, tic_ctx and tic_csr did not route or stopped in clock tree synthesis, and the other units are not laid out yet (known issue) | `make pnr PNR_UNITS=<layout>` |
 | Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers) matches the reference model's expected outputs with 0 mismatches; Icarus took 87 s and 7.6 GB to build and 473 s and 3.0 GB to run | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
-| RTL line and branch coverage | 90% | 99.4% of lines, 98.5% of branches, every testbench cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% of lines, 98.6% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values checked in random simulation with real pairs (about 3,200 per seed) | `make formal`, about 4 minutes (known issue for the pair proof) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
