@@ -72,6 +72,7 @@ module tic_track_ring
 
   // Request
   logic dual_q;
+  mode_e run_mode;
   logic group1_q;  // group 1 is updated too
   track_coef_t [FILTER_TAPS-1:0] filter_q;
   logic [GROUPS-1:0][4:0] shift_q;
@@ -178,10 +179,6 @@ module tic_track_ring
   logic [LANES-1:0][TRACK_FRAC-1:0] new_frac_q;
 
   // GROUP GEOMETRY
-  function automatic logic group_of(logic dual, lane_idx_t lane);
-    return lane_group(mode_e'(dual), int'(lane));
-  endfunction
-
   function automatic lane_idx_t lane_of(logic dual, logic group, lane_idx_t channel);
     return dual && group ? channel | lane_idx_t'(HALF_LANES) : channel;
   endfunction
@@ -207,8 +204,9 @@ module tic_track_ring
   endfunction
 
   logic [2:0] kappa;
+  assign run_mode = dual_q ? MODE_DUAL : MODE_SINGLE;
   assign kappa = dual_q ? 3'(LANE_W - 1) : 3'(LANE_W);
-  assign mask  = dual_q ? MASK_DUAL : MASK_SINGLE;
+  assign mask = dual_q ? MASK_DUAL : MASK_SINGLE;
 
   // REQUEST CAPTURE
   always_ff @(posedge clk_i) begin
@@ -243,7 +241,8 @@ module tic_track_ring
     if (start_i) begin
       leak_sum_q <= '0;
     end else if (leak_run_q) begin
-      leak_sum_q[group_of(dual_q, leak_lane_q)] <= leak_sum_q[group_of(dual_q, leak_lane_q)] +
+      leak_sum_q[lane_group(run_mode, int'(leak_lane_q))] <=
+          leak_sum_q[lane_group(run_mode, int'(leak_lane_q))] +
           leak_t'(position_of(skew_q[leak_lane_q], frac_q[leak_lane_q]));
     end
   end
@@ -252,7 +251,7 @@ module tic_track_ring
   // A late run keeps its y for the next run, which copies it in after its start, so the update
   // below reads one store whichever window it takes. The copy waits a cycle for the registered
   // request, because the take flags come from the gain schedule at the read point.
-  assign y_late = late_q[group_of(dual_q, y_lane_i)];
+  assign y_late = late_q[lane_group(run_mode, int'(y_lane_i))];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,7 +272,7 @@ module tic_track_ring
       end
       if (begin_i) begin
         for (int unsigned l = 0; l < LANES; l++) begin
-          expected_q[l] <= measured_i[group_of(dual_q, lane_idx_t'(l))];
+          expected_q[l] <= measured_i[lane_group(run_mode, l)];
         end
       end
     end
@@ -281,7 +280,7 @@ module tic_track_ring
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      if (copy_q && take_q[group_of(dual_q, lane_idx_t'(l))]) begin
+      if (copy_q && take_q[lane_group(run_mode, l)]) begin
         y_q[l] <= kept_q[l];
       end else if (y_valid_i && !y_late && y_lane_i == lane_idx_t'(l)) begin
         y_q[l] <= y_i;
@@ -562,10 +561,10 @@ module tic_track_ring
 
   always_ff @(posedge clk_i) begin
     shifted_lane_q <= v_lane_q;
-    shifted_q <= (change_t'(v_q) <<< TRACK_FRAC) >>> shift_q[group_of(dual_q, v_lane_q)];
+    shifted_q <= (change_t'(v_q) <<< TRACK_FRAC) >>> shift_q[lane_group(run_mode, int'(v_lane_q))];
     change_lane_q <= shifted_lane_q;
-    change_q <= shifted_q - (change_t'(leak_sum_q[group_of(
-        dual_q, shifted_lane_q
+    change_q <= shifted_q - (change_t'(leak_sum_q[lane_group(
+        run_mode, int'(shifted_lane_q)
     )]) >>> (4'(kappa) + 4'd4));
     next_lane_q <= change_lane_q;
     next_q <= next_t'(position) + next_t'(change);
@@ -631,7 +630,7 @@ module tic_track_ring
   for (genvar g = 0; g < GROUPS; g++) begin : gen_take_checks
     logic [LANES-1:0] group_lanes;
     for (genvar l = 0; l < LANES; l++) begin : gen_lanes
-      assign group_lanes[l] = group_of(dual_q, lane_idx_t'(l)) == 1'(g);
+      assign group_lanes[l] = lane_group(run_mode, l) == 1'(g);
     end
     `TIC_TRACK_RING_ASSERT(
         a_take_complete,
