@@ -1100,7 +1100,7 @@ Control and status
    * - 0x0000
      - ``ID``
      - RO
-     - [31:16] 0x5443, [15:8] M, [7:0] version 1
+     - [31:16] 0x5443, [15:8] M, [7:4] major version 1, [3:0] minor version 0 (release 1.0 reads 0x10)
    * - 0x0004
      - ``CTRL``
      - RW

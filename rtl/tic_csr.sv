@@ -576,7 +576,7 @@ module tic_csr
   capture_ctrl_reg_t capture_ctrl_word;
 
   always_comb begin
-    id_word = '{magic: ID_MAGIC, lanes: 8'(LANES), version: ID_VERSION};
+    id_word = '{magic: ID_MAGIC, lanes: 8'(LANES), major: ID_MAJOR, minor: ID_MINOR};
 
     status_word = '0;
     status_word.mode = ctx_status_i.mode;

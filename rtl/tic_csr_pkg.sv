@@ -5,7 +5,8 @@ package tic_csr_pkg;
 
   // IDENTIFICATION
   localparam logic [15:0] ID_MAGIC = 16'h5443;
-  localparam logic [7:0] ID_VERSION = 8'd1;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
 
   // CONTROL AND STATUS
   localparam int unsigned CONTROL_INDEX_W = 5;
@@ -92,7 +93,8 @@ package tic_csr_pkg;
   typedef struct packed {
     logic [15:0] magic;
     logic [7:0]  lanes;
-    logic [7:0]  version;
+    logic [3:0]  major;
+    logic [3:0]  minor;
   } id_reg_t;
 
   typedef struct packed {

@@ -237,18 +237,18 @@ package tic_pkg;
   } ctx_cmd_t;
 
   typedef struct packed {
-    mode_e      mode;
-    logic       apply_pending;
-    logic       switch_pending;
-    logic       sync_held;       // pulse
-    logic       apply_refused;   // pulse
-    logic       switch_refused;  // pulse
-    logic       switch_done;     // pulse
-    bank_t      bank;
-    logic [2:0] free_banks;
-    coef_set_t  stage_set;
-    coef_set_t  work_set;        // running mode
-    coef_set_t  [MODES-1:0] work_sets;  // every mode, for the register read
+    mode_e                 mode;
+    logic                  apply_pending;
+    logic                  switch_pending;
+    logic                  sync_held;       // pulse
+    logic                  apply_refused;   // pulse
+    logic                  switch_refused;  // pulse
+    logic                  switch_done;     // pulse
+    bank_t                 bank;
+    logic [2:0]            free_banks;
+    coef_set_t             stage_set;
+    coef_set_t             work_set;        // running mode
+    coef_set_t [MODES-1:0] work_sets;       // every mode, for the register read
   } ctx_status_t;
 
   typedef struct packed {
@@ -347,32 +347,32 @@ package tic_pkg;
 
   // Calibration registers as written
   typedef struct packed {
-    logic                                         enable;
-    logic                                         recursive;
-    logic [4:0]                                   beta_k;
-    logic [4:0]                                   block_log2;
-    lane_idx_t                                    est_ref;
-    logic [4:0]                                   window_log2;
-    logic [31:0]                                  sigma2;
-    logic [15:0]                                  bw_lo;
-    logic [15:0]                                  bw_hi;
-    logic [15:0]                                  lag;
-    logic [31:0]                                  power;
-    logic [15:0]                                  clip;
-    logic [15:0]                                  var_min;
-    logic [15:0]                                  spread;
-    logic [4:0]                                   track_init;
-    logic [4:0]                                   track_floor;
-    logic [3:0]                                   offset_shift;
-    logic [3:0]                                   gain_shift;
-    logic [3:0]                                   og_ramp;
-    logic [3:0]                                   acq_passes;
-    logic [7:0]                                   acq_settled;
-    logic [15:0]                                  trim_threshold;
-    logic [7:0]                                   learn_period;
-    logic [3:0]                                   learn_shift;
-    track_coef_t [MODES-1:0][WEIGHTS-1:0]         weight;
-    track_coef_t [MODES-1:0][FILTER_TAPS-1:0]     filter;
+    logic                                     enable;
+    logic                                     recursive;
+    logic [4:0]                               beta_k;
+    logic [4:0]                               block_log2;
+    lane_idx_t                                est_ref;
+    logic [4:0]                               window_log2;
+    logic [31:0]                              sigma2;
+    logic [15:0]                              bw_lo;
+    logic [15:0]                              bw_hi;
+    logic [15:0]                              lag;
+    logic [31:0]                              power;
+    logic [15:0]                              clip;
+    logic [15:0]                              var_min;
+    logic [15:0]                              spread;
+    logic [4:0]                               track_init;
+    logic [4:0]                               track_floor;
+    logic [3:0]                               offset_shift;
+    logic [3:0]                               gain_shift;
+    logic [3:0]                               og_ramp;
+    logic [3:0]                               acq_passes;
+    logic [7:0]                               acq_settled;
+    logic [15:0]                              trim_threshold;
+    logic [7:0]                               learn_period;
+    logic [3:0]                               learn_shift;
+    track_coef_t [MODES-1:0][WEIGHTS-1:0]     weight;
+    track_coef_t [MODES-1:0][FILTER_TAPS-1:0] filter;
   } cal_cfg_t;
 
   // tic_msd window events. start is high in the cycle after edge S + 16, done in the cycle after
@@ -388,17 +388,17 @@ package tic_pkg;
   } window_t;
 
   typedef struct packed {
-    logic [WSUM_W-1:0]  sum_c1;
-    logic [WSUM_W-1:0]  sum_c2;
-    logic [WSUM_W-1:0]  sum_p;
-    count_t             clips;  // saturating
+    logic [WSUM_W-1:0] sum_c1;
+    logic [WSUM_W-1:0] sum_c2;
+    logic [WSUM_W-1:0] sum_p;
+    count_t            clips;   // saturating
   } group_sums_t;
 
   // Ungated sums of the window that ended, stable from edge E + CAL_SUMS to the next window's
   typedef struct packed {
-    group_sums_t [GROUPS-1:0]                          group;
-    logic signed [LANES-1:0][LANE_SUM_W-1:0]          sum_z;
-    logic        [LANES-1:0][LANE_SQ_SUM_W-1:0]       sum_zz;
+    group_sums_t [GROUPS-1:0]                group;
+    logic signed [LANES-1:0][LANE_SUM_W-1:0] sum_z;
+    logic [LANES-1:0][LANE_SQ_SUM_W-1:0]     sum_zz;
   } window_sums_t;
 
   // tic_qual decision, high in the cycle before edge E + CAL_DECIDE
@@ -417,28 +417,28 @@ package tic_pkg;
 
   // Per-slot terms from tic_msd to the mean and power estimators in tic_offgain
   typedef struct packed {
-    logic                                 update;    // a tap slot is applied this cycle
-    logic [GROUPS-1:0]                    eligible;
-    logic                                 restart;   // clear live and committed state first
-    logic                                 first;     // first slot of a window
-    mode_e                                mode;
-    logic [4:0]                           beta_k;    // of the running window
-    sample_t [LANES-1:0]                  z;
-    logic [LANES-1:0][POWER_SQ_W-1:0]     zz;
+    logic                             update;    // a tap slot is applied this cycle
+    logic [GROUPS-1:0]                eligible;
+    logic                             restart;   // clear live and committed state first
+    logic                             first;     // first slot of a window
+    mode_e                            mode;
+    logic [4:0]                       beta_k;    // of the running window
+    sample_t [LANES-1:0]              z;
+    logic [LANES-1:0][POWER_SQ_W-1:0] zz;
   } tap_terms_t;
 
   // Committed MSD state
   typedef struct packed {
-    acc_t [LANES-1:0][LAGS-1:0]             msd;    // [lane][L - 1]
-    logic [GROUPS-1:0][ELIG_COUNT_W-1:0]   count;
-    logic [GROUPS-1:0]                      valid;
+    acc_t [LANES-1:0][LAGS-1:0]          msd;    // [lane][L - 1]
+    logic [GROUPS-1:0][ELIG_COUNT_W-1:0] count;
+    logic [GROUPS-1:0]                   valid;
   } msd_state_t;
 
   // Sequencer control of the MSD bank
   typedef struct packed {
-    logic [GROUPS-1:0] clear;  // pulse, clear C and the count at the next window start
+    logic [GROUPS-1:0] clear;    // pulse, clear C and the count at the next window start
     logic [GROUPS-1:0] acquire;  // level, the group collects a pass, block mode unless RECURSIVE
-    logic [GROUPS-1:0] track;  // level, window mode: C is cleared at every window start
+    logic [GROUPS-1:0] track;    // level, window mode: C is cleared at every window start
   } msd_ctrl_t;
 
   // Committed mean and power
@@ -507,26 +507,26 @@ package tic_pkg;
     gain_t [LANES-1:0]    gain;
     og_frac_t [LANES-1:0] offset_frac;
     og_frac_t [LANES-1:0] gain_frac;
-    logic [GROUPS-1:0]    gain_kept;  // Pm was zero, the gains and fractions stay
+    logic [GROUPS-1:0]    gain_kept;    // Pm was zero, the gains and fractions stay
   } og_result_t;
 
   // Sequencer to tic_trim. acquire and track are high in the cycle before edge E + CAL_EVENT, learn in
   // the cycle after edge E + CAL_DECIDE.
   typedef struct packed {
-    logic                     acquire;      // acquisition event of the groups below
-    logic                     track;        // tracking event check of the groups below
-    logic [GROUPS-1:0]        groups;
-    trim_code_t [LANES-1:0]   code;         // acquisition: new codes, logical order
-    event_base_t [LANES-1:0]  base;         // acquisition: d + s, the reference's d
-    gen_t                     gen;          // generation of the window
-    logic                     enable;
-    lane_idx_t                est_ref;
-    logic [15:0]              threshold;
-    logic                     learn;        // tracker update of the groups in learn_groups
-    logic [GROUPS-1:0]        learn_groups;
-    logic [GROUPS-1:0]        learn_settled;  // the update's gain shift is TRACK_FLOOR
-    logic [7:0]               learn_period;
-    logic [3:0]               learn_shift;
+    logic                    acquire;        // acquisition event of the groups below
+    logic                    track;          // tracking event check of the groups below
+    logic [GROUPS-1:0]       groups;
+    trim_code_t [LANES-1:0]  code;           // acquisition: new codes, logical order
+    event_base_t [LANES-1:0] base;           // acquisition: d + s, the reference's d
+    gen_t                    gen;            // generation of the window
+    logic                    enable;
+    lane_idx_t               est_ref;
+    logic [15:0]             threshold;
+    logic                    learn;          // tracker update of the groups in learn_groups
+    logic [GROUPS-1:0]       learn_groups;
+    logic [GROUPS-1:0]       learn_settled;  // the update's gain shift is TRACK_FLOOR
+    logic [7:0]              learn_period;
+    logic [3:0]              learn_shift;
   } auto_event_t;
 
   // tic_trim back to the sequencer
@@ -541,14 +541,14 @@ package tic_pkg;
 
   // Sequencer status of the running mode
   typedef struct packed {
-    cal_state_e [GROUPS-1:0]   state;
-    logic [GROUPS-1:0][3:0]    passes;
-    count_t                    clamps;     // solver clamps, saturating
-    estimate_t [LANES-1:0]     acq_est;
-    logic                      est_range;  // pulse
-    logic                      rail;       // pulse, an acquisition pass clamped a code
-    logic                      acq_done;   // pulse
-    count_t [GROUPS-1:0]       og_count;   // offset and gain loop runs
+    cal_state_e [GROUPS-1:0] state;
+    logic [GROUPS-1:0][3:0]  passes;
+    count_t                  clamps;     // solver clamps, saturating
+    estimate_t [LANES-1:0]   acq_est;
+    logic                    est_range;  // pulse
+    logic                    rail;       // pulse, an acquisition pass clamped a code
+    logic                    acq_done;   // pulse
+    count_t [GROUPS-1:0]     og_count;   // offset and gain loop runs
   } cal_status_t;
 
   // Shared divider: quotient = floor(num / den), saturated when it does not fit
@@ -573,48 +573,48 @@ package tic_pkg;
 
   // Acquisition pass, start high in the cycle after edge E + CAL_DECIDE with the read-point values
   typedef struct packed {
-    logic                    start;
-    logic [GROUPS-1:0]       groups;
-    mode_e                   mode;
-    logic                    recursive;
-    logic [4:0]              block_log2;
-    logic [31:0]             sigma2;
-    lane_idx_t               est_ref;
-    skew_t [LANES-1:0]       skew;
-    trim_code_t [LANES-1:0]  code;
-    trim_step_t [LANES-1:0]  step;
+    logic                   start;
+    logic [GROUPS-1:0]      groups;
+    mode_e                  mode;
+    logic                   recursive;
+    logic [4:0]             block_log2;
+    logic [31:0]            sigma2;
+    lane_idx_t              est_ref;
+    skew_t [LANES-1:0]      skew;
+    trim_code_t [LANES-1:0] code;
+    trim_step_t [LANES-1:0] step;
   } solve_req_t;
 
   // Pass result, done high for one cycle no later than the cycle after edge E + CAL_EVENT - 8
   typedef struct packed {
     logic                    done;
-    logic [GROUPS-1:0]       valid;    // B was not zero
+    logic [GROUPS-1:0]       valid;     // B was not zero
     estimate_t [LANES-1:0]   estimate;
-    trim_code_t [LANES-1:0]  code;     // new codes
-    event_base_t [LANES-1:0] base;     // d + s, the reference's d
-    logic [GROUPS-1:0]       range;    // a code or a held d' was clamped
-    logic [GROUPS-1:0]       rail;     // a code was clamped
-    logic [LANE_W:0]         clamps;   // negative v set to zero in this pass
+    trim_code_t [LANES-1:0]  code;      // new codes
+    event_base_t [LANES-1:0] base;      // d + s, the reference's d
+    logic [GROUPS-1:0]       range;     // a code or a held d' was clamped
+    logic [GROUPS-1:0]       rail;      // a code was clamped
+    logic [LANE_W:0]         clamps;    // negative v set to zero in this pass
   } solve_result_t;
 
   // Tracker update, start high in the cycle after edge E + CAL_DECIDE with the read-point values
   typedef struct packed {
-    logic                                   start;
-    logic [GROUPS-1:0]                      groups;
-    mode_e                                  mode;
-    track_coef_t [WEIGHTS-1:0]              weight;
-    track_coef_t [FILTER_TAPS-1:0]          filter;
-    logic [GROUPS-1:0][4:0]                 shift;  // s of each group
-    skew_t [LANES-1:0]                      skew;
-    logic [LANES-1:0][TRACK_FRAC-1:0]       frac;
+    logic                             start;
+    logic [GROUPS-1:0]                groups;
+    mode_e                            mode;
+    track_coef_t [WEIGHTS-1:0]        weight;
+    track_coef_t [FILTER_TAPS-1:0]    filter;
+    logic [GROUPS-1:0][4:0]           shift;   // s of each group
+    skew_t [LANES-1:0]                skew;
+    logic [LANES-1:0][TRACK_FRAC-1:0] frac;
   } track_req_t;
 
   // Tracker result, done high for one cycle no later than the cycle after edge E + CAL_WRITE + 2M - 8
   typedef struct packed {
-    logic                                   done;
-    logic [GROUPS-1:0]                      valid;  // an update was made
-    skew_t [LANES-1:0]                      skew;
-    logic [LANES-1:0][TRACK_FRAC-1:0]       frac;
+    logic                             done;
+    logic [GROUPS-1:0]                valid;  // an update was made
+    skew_t [LANES-1:0]                skew;
+    logic [LANES-1:0][TRACK_FRAC-1:0] frac;
   } track_result_t;
 
   // CAPTURE BUFFER
@@ -646,6 +646,12 @@ package tic_pkg;
   // Group of a logical lane in a mode
   function automatic logic lane_group(input mode_e mode, input int unsigned lane);
     return mode == MODE_DUAL && lane >= HALF_LANES;
+  endfunction
+
+  // Logical lane of a channel within its group
+  function automatic lane_idx_t group_lane(input logic dual, input logic group,
+                                           input lane_idx_t channel);
+    return dual && group ? channel | lane_idx_t'(HALF_LANES) : channel;
   endfunction
 
   // e = d^2 / 2 rounded half up to 2^-26

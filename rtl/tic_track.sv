@@ -397,16 +397,12 @@ module tic_track
     end
   end
 
-  function automatic lane_idx_t lane_in_group(logic dual, logic group, lane_idx_t channel);
-    return dual && group ? channel | lane_idx_t'(HALF_LANES) : channel;
-  endfunction
-
   assign slot_valid = stream_run_q && stream_go;
-  assign slot_lane = lane_in_group(
+  assign slot_lane = group_lane(
       dual_q, stream_group_q, lane_idx_t'(stream_slot_q - slot_t'(PRIMING)) & mask
   );
   assign slot_emit = slot_valid && stream_slot_q >= slot_t'(2 * PRIMING);
-  assign slot_target = lane_in_group(
+  assign slot_target = group_lane(
       dual_q, stream_group_q, lane_idx_t'(stream_slot_q - slot_t'(2 * PRIMING))
   );
 

@@ -179,10 +179,6 @@ module tic_track_ring
   logic [LANES-1:0][TRACK_FRAC-1:0] new_frac_q;
 
   // GROUP GEOMETRY
-  function automatic lane_idx_t lane_of(logic dual, logic group, lane_idx_t channel);
-    return dual && group ? channel | lane_idx_t'(HALF_LANES) : channel;
-  endfunction
-
   function automatic position_t position_of(skew_t skew, logic [TRACK_FRAC-1:0] frac);
     return {skew, frac};
   endfunction
@@ -294,7 +290,7 @@ module tic_track_ring
   // PREFIX SUMS
   // Channels are taken in ring order as their y arrives. The three chained sums give the sums of
   // S1 and S2 in closed form, so the means are known before the stream starts.
-  assign sum_lane       = lane_of(dual_q, sum_group_q, sum_index_q);
+  assign sum_lane       = group_lane(dual_q, sum_group_q, sum_index_q);
   assign consume        = sum_run_q && (take_q[sum_group_q] || arrived_q[sum_lane]);
   assign sum_last_group = !dual_q || sum_group_q || !group1_q;
 
@@ -435,7 +431,7 @@ module tic_track_ring
           sum_s1_q  <= total2_q[group_q] - triangle(mean_y_q, kappa);
           cubic_q   <= sum_t'(y_t'(mean_y_q) * $signed({1'b0, cubic_of(kappa)}));
           last_s1_q <= total1_q[group_q] - (mean_y_q <<< kappa);
-          last_y_q  <= sum_t'(y_q[lane_of(dual_q, group_q, mask)]) - mean_y_q;
+          last_y_q  <= sum_t'(y_q[group_lane(dual_q, group_q, mask)]) - mean_y_q;
         end
         3'd2: begin
           mean_s1_q <= sum_s1_q >>> kappa;
@@ -473,7 +469,7 @@ module tic_track_ring
   always_ff @(posedge clk_i) begin
     forward_first_q <= {forward_first_q[1], item_q == '0};
     if (state_q == RING_STREAM && item_q <= item_t'(mask)) begin
-      forward_y_q <= s1_t'(y_q[lane_of(dual_q, group_q, lane_idx_t'(item_q))]) - s1_t'(mean_y_q);
+      forward_y_q <= s1_t'(y_q[group_lane(dual_q, group_q, lane_idx_t'(item_q))]) - s1_t'(mean_y_q);
     end
     if (forward_valid_q[1]) begin
       forward_s1_q <= (forward_first_q[1] ? '0 : forward_s1_q) + forward_y_q;
@@ -519,7 +515,7 @@ module tic_track_ring
   // v(m) = (f0 r(m) + f1 (r(m - 1) + r(m + 1)) + f2 (r(m - 2) + r(m + 2))) >>> 12, with each pair split
   // into a low and a high half so that every product stays near 16 x 21 bits.
   always_ff @(posedge clk_i) begin
-    pair_lane_q <= lane_of(dual_q, taps_group_q, lane_idx_t'(taps_item_q - item_t'(4)));
+    pair_lane_q <= group_lane(dual_q, taps_group_q, lane_idx_t'(taps_item_q - item_t'(4)));
     pair_q[0]   <= pair_t'(taps_q[2]);
     pair_q[1]   <= pair_t'(taps_q[1]) + pair_t'(taps_q[3]);
     pair_q[2]   <= pair_t'(taps_q[0]) + pair_t'(taps_q[4]);

@@ -14,12 +14,16 @@
 #define TIC_ID_MAGIC_MASK        0xffff0000u
 #define TIC_ID_LANES_SHIFT       8u
 #define TIC_ID_LANES_MASK        0x0000ff00u
-#define TIC_ID_VERSION_SHIFT     0u
-#define TIC_ID_VERSION_MASK      0x000000ffu
+#define TIC_ID_MAJOR_SHIFT       4u
+#define TIC_ID_MAJOR_MASK        0x000000f0u
+#define TIC_ID_MINOR_SHIFT       0u
+#define TIC_ID_MINOR_MASK        0x0000000fu
 #define TIC_ID_MAGIC             0x5443u
-#define TIC_ID_VERSION           1u
-#define TIC_ID_RESET \
-  ((TIC_ID_MAGIC << TIC_ID_MAGIC_SHIFT) | ((TIC_LANES) << TIC_ID_LANES_SHIFT) | TIC_ID_VERSION)
+#define TIC_ID_MAJOR             1u
+#define TIC_ID_MINOR             0u
+#define TIC_ID_RESET                                                                          \
+  ((TIC_ID_MAGIC << TIC_ID_MAGIC_SHIFT) | ((TIC_LANES) << TIC_ID_LANES_SHIFT) |              \
+   (TIC_ID_MAJOR << TIC_ID_MAJOR_SHIFT) | (TIC_ID_MINOR << TIC_ID_MINOR_SHIFT))
 
 /* CTRL */
 #define TIC_CTRL                 0x0004u

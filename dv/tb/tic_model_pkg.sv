@@ -968,7 +968,7 @@ package tic_model_pkg;
         return;
       end
       case (a)
-        ADDR_ID: data = {16'h5443, 8'(M), 8'h01};
+        ADDR_ID: data = {16'h5443, 8'(M), 8'h10};
         ADDR_CTRL: data = {31'b0, freeze};
         ADDR_STATUS: begin
           data[0] = 1'(view_mode);

@@ -79,7 +79,7 @@ class tic_test_gls_top extends tic_test;
 
     // Reset, then a read whose setup phase is in the first cycle after release
     env.reset(4, release_edge);
-    rd_expect(ADDR_ID, {16'h5443, 8'(LANES), 8'd1});
+    rd_expect(ADDR_ID, {16'h5443, 8'(LANES), 8'h10});
     check(env.apb.last_edge == release_edge + 3, $sformatf(
           "first read completes at edge r + 3 (%0d, r = %0d)", env.apb.last_edge, release_edge));
     model_sync();

@@ -1595,7 +1595,7 @@ package tic_tests_pkg;
 
     // Every specified register against its reset value
     task reset_values();
-      rd_expect(ADDR_ID, {16'h5443, 8'(LANES), 8'h01});
+      rd_expect(ADDR_ID, {16'h5443, 8'(LANES), 8'h10});
       rd_expect(ADDR_CTRL, 0);
       rd_expect(ADDR_STATUS, 32'h0000_0300);
       rd_expect(ADDR_MODE, 0);
@@ -1715,7 +1715,7 @@ package tic_tests_pkg;
       rd_expect(BASE_TRIM_STEP + 8, 2097);
       rd_expect(BASE_MAP_DUAL + 4, 1);
       // address bits 1 and 0 are ignored
-      rd_expect(ADDR_ID + 3, {16'h5443, 8'(LANES), 8'h01});
+      rd_expect(ADDR_ID + 3, {16'h5443, 8'(LANES), 8'h10});
       // edge values that are accepted
       wr(BASE_SKEW_STAGE + 8, 32'd31457);
       rd_expect(BASE_ESQ_STAGE + 8, 32'(skew_square_of(31457)));
@@ -1854,7 +1854,7 @@ package tic_tests_pkg;
             r,
             env.apb.last_edge
             ));
-      if (!write_op) check(data == {16'h5443, 8'(LANES), 8'h01}, "ID read after reset");
+      if (!write_op) check(data == {16'h5443, 8'(LANES), 8'h10}, "ID read after reset");
       else begin
         rd_expect(ADDR_IRQ_ENABLE, 32'h5A);
         wr(ADDR_IRQ_ENABLE, 0);
