@@ -314,7 +314,9 @@ package tic_pkg;
   localparam int unsigned VAR_W = 31;  // V(c)
   localparam int unsigned QUAL_CHECKS = 7;
   localparam int unsigned EST_W = 26;  // acquisition estimate, 2^-20 Ts
-  localparam int unsigned BASE_W = 20;  // d + s of an acquisition event, 2^-20 Ts
+  // d + s of an acquisition event, 2^-20 Ts. Saturating t at 2^23 leaves every held d' unchanged,
+  // because 127 code steps of at most 65,535 plus the skew range stay below it.
+  localparam int unsigned BASE_W = 24;
   localparam int unsigned TRACK_FRAC = 8;  // tracker fraction bits below d
   localparam int unsigned WEIGHTS = 6;
   localparam int unsigned FILTER_TAPS = 3;
