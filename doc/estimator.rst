@@ -2,7 +2,8 @@ Estimator notes
 ===============
 
 The skew estimator works on mean squared differences (MSD) of the corrected output z, following
-Blind timing skew estimation for TIADCs (Zou, Li, Chen), eq. (4), (10), (11), (9) and (13).
+An Efficient Blind Timing Skews Estimation for Time-Interleaved Analog-to-Digital Converters (Zou, Li,
+Chen), eq. (4), (10), (11), (9) and (13).
 Acquisition solves eq. (13) on a block of lag-1 MSDs and hands the result to the trims. Tracking
 integrates a per-channel imbalance of MSDs measured after correction. These notes give the figures that
 fix the structure of the MSD bank and the tracker, and the reasons for it.
@@ -1341,7 +1342,7 @@ A tone near a multiple j fs/K is a slow rotation in every sub-ADC. Its window me
 phasor of the same size in every channel, with the channel's phase 2 pi f c, so it looks like an offset
 pattern in spatial mode j that turns by theta per window. In the same way a tone near an odd multiple of
 fs/(2K) gives a turning pattern of channel powers. The loops remove such a pattern only by averaging
-it over windows. A plain mean over n windows leaves at most 1/(n |2 sin(theta/2)|) of it, and its
+it over windows. A plain mean over n windows leaves at most 1/(n abs(2 sin(theta/2))) of it, and its
 spur lies at or beside j fs/K, so it is read in the image bin next to the tone.
 
 With the loop gain 2^-(SHIFT + min(l, OG_RAMP)) of the first window-sum loops, each gain step halves

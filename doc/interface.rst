@@ -427,7 +427,8 @@ Strobe and landing
 When codes change, ``trim_code_o`` takes the new values and ``trim_update_o`` is high for the one cycle
 after edge n, where n is the *strobe slot*. The converter takes the frames of slots n + 1 + S and later
 with the new codes, where S is the settling latency in ``TRIM_CTRL.SETTLE`` (1 to 5, reset 4). Slot
-n + 1 + S is the *landing slot*.
+n + 1 + S is the *landing slot*. Each strobe uses S as it stands at its strobe slot, so a write of
+``TRIM_CTRL.SETTLE`` changes only the landings of later strobes.
 
 S is bounded at 5 so that a mode switch flags at most 8 frames: the last old-mode slot, the switch slot,
 and the S + 1 slots up to and including the landing.
@@ -1110,7 +1111,9 @@ Control and status
      - ``STATUS``
      - RO
      - [0] MODE running. [1] SWITCH_PENDING. [2] APPLY_PENDING. [3] FREEZE_ACK. [4] TRIM_BUSY.
-       [6:5] BANK (``cur``). [10:8] FREE_BANKS (free(n) of the present slot).
+       [6:5] BANK (``cur``). [10:8] FREE_BANKS (free(n) of the present slot). The pending bits are
+       set from a request's acceptance to its commit, for an immediate request and for one armed for
+       frame sync alike.
    * - 0x000C
      - ``MODE``
      - RW
@@ -1390,8 +1393,9 @@ estimators run on.
 Reset
 =====
 
-There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets every flop of the block at
-once, asynchronously. Release is synchronized through two flops: let r be the first rising edge at which
+There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets every control flop and every
+output register of the block at once, asynchronously. Sample and arithmetic pipeline registers and
+the RAM contents are not reset, and they reach no port or control decision before they are written. Release is synchronized through two flops: let r be the first rising edge at which
 ``rst_ni`` is sampled high; the block's logic leaves reset after edge r + 1, and slot 0 is sampled at edge
 r + 2. Slots before slot 0 are not taken and give TVALID low. They count as invalid slots with zero samples,
 so the derivative taps of slot 0 see zeros in frame -1 and slot 0 is flagged.
