@@ -27,8 +27,10 @@ First review
      - Four banks. Deferrable commits need three free banks and no busy trim event, a trim event starts
        only with two free, and applied syncs are at least 12 slots apart (a closer one is held to the
        next sync and reported in ``ERR.SYNC_HELD``).
-     - ``ring_review`` (both sequences, checked frame by frame against the model). The ring property has
-       no formal run yet (known issue).
+     - ``ring_review`` (both sequences, checked frame by frame against the model). ``make formal`` proves
+       the ring rules on tic_ctx_ring alone (``tic_ring_core``, k-induction) and with tic_ctx and tic_trim
+       driving it (``tic_ring``, bounded at depth 24), and runs the same properties as concurrent
+       assertions in Verilator under random traffic.
    * - R2
      - high
      - The tracker reads d for all channels and writes each back about 20 cycles later, so a load, mode
@@ -48,43 +50,59 @@ First review
        folds them into the outgoing context and cancels the landing. Skew loads and software moves are
        accepted only while frozen with no event busy. Reset codes are strobed after hardware and
        calibration reset, with flagged frames up to their landing.
-     - ``trim_moves``, ``reset_apb``, ``cal_reset``, and the spur check after switch-back in
-       ``cal_switch_back``.
+     - ``trim_moves`` (a sync and a switch between strobe and landing), ``audit_landing`` (a switch at
+       frame sync between the strobe and the landing of an acquisition pass), ``reset_apb``,
+       ``cal_reset``, and the spur check after switch-back in ``cal_switch_back``.
    * - R4
      - high
      - Freeze during a busy event stopped the landing, leaving the analog step uncompensated, and loops
        that integrate through a long freeze overshoot at release.
      - Freeze stops loop write-backs and new events only. A strobed event lands, and freeze is
        acknowledged after it. Estimators keep running.
-     - Freeze during a busy event: ``trim_moves`` (``STATUS.FREEZE_ACK``). Freeze and release under
-       traffic: ``param_changes``. A long freeze with a spur check after release has no test yet.
+     - Freeze during a busy event: ``freeze_landing_single``, ``freeze_landing_dual`` (freeze completes
+       between the strobe and the landing of acquisition events, tracking events and a software move,
+       the event lands with its held pairs, ``STATUS.FREEZE_ACK`` waits for the landing, and nothing
+       moves over the eight frozen windows after it). A long freeze: ``track_drift_single``,
+       ``track_drift_dual`` (2^15 frozen slots, then release at the floor gain without overshoot and the
+       spur target met). Freeze and release under traffic: ``param_changes``.
    * - R5
      - high
      - A tone at an odd multiple of fs/(2K) passes every check and drives the skews to the clamp.
      - A per-window check on the spread of per-channel variances fails these tones and tones within the
        window's resolution of them.
-     - ``qual_cases`` (tones at fs/K and odd multiples of fs/(2K) fail, every check alone) and
-       ``cal_corners_single``, ``cal_corners_dual`` (no coefficient moves on such tones).
+     - ``qual_cases`` (tones at fs/K, at odd multiples of fs/(2K) and inside the variance-spread band
+       fail with no offset or gain move, a tone 1.6 times the band away passes every check, both modes),
+       ``cal_corners_single``, ``cal_corners_dual`` (no coefficient moves on such tones after
+       convergence), and ``cal_spurs_dual`` small seed 10 (0.12439 fs, five FFT bins below fs/8 at
+       K = 4, converges). A tone one FFT bin from such a frequency lies inside the band and fails like
+       the exact tone, so it has no convergence run.
    * - R6
      - high
      - The bandwidth statistic was defined as sum C / sum P, which rejects every tone above 0.162 fs, and
        noise-only windows passed about 2% of the time.
      - The statistic is sum C / (2 sum P), and a lag-2 to lag-1 MSD ratio check rejects noise.
-     - ``qual_cases`` (noise only and silence fail), ``cal_spurs_single`` and ``cal_spurs_dual`` (tones
-       from 0.02 to 0.24 fs qualify).
+     - ``qual_cases`` (noise only and silence fail), ``noise_only_single``, ``noise_only_dual`` (white
+       noise from reset for 2^17 frames, 512 windows per group, at two levels in dual-input mode: no
+       window qualifies and nothing moves), ``cal_spurs_single`` and ``cal_spurs_dual`` (tones from
+       0.02 to 0.24 fs qualify).
    * - R7
      - medium
      - The tracker's leakage shifts every d after a landing, so the step learner converged to 0.75 of
        the true step at K = 4.
      - The learner observes the change of d_m - d_ref.
-     - No top-level test compares the learned step with the front end's true step yet (known issue).
+     - ``track_learn_dual`` (K = 4) and ``track_learn_single`` (K = 8, and K = 32 on the large build):
+       steps 10% to 20% off, three tracking events per channel, and every learned step moves toward the
+       front end's true step and stays in range.
    * - R8
      - medium
      - Gain and offset mismatch read as phantom skew and can drive codes to the rail.
      - The first acquisition pass waits until the offset and gain loops have been settled for a
        programmed number of windows.
-     - ``cal_spurs_single``, ``cal_spurs_dual`` (gains within 2%, offsets within 16 LSB). A run at a low
-       input level has no test yet.
+     - ``low_level_single``, ``low_level_dual`` with ``+RANDOM_OFFSETS`` (tones at -19 dBFS at 0.02 and
+       0.1 fs, gains of +2, +2, -2 and -2%, offsets within 16 LSB: no code moves while a group settles,
+       no code at a rail after acquisition, and every channel within TRIM_THRESHOLD of the reference
+       after 2^17 frames). With offsets of +16 and -16 LSB in turn the 0.02 fs group never qualifies
+       (known issue). ``cal_spurs_single``, ``cal_spurs_dual`` (full-scale tones).
    * - R9
      - high
      - With Gaussian input the skew RMSE floor at 2^17 frames was estimated at 0.0046 Ts for K = 32, above
@@ -96,16 +114,21 @@ First review
      - medium
      - Eq. (11) written as C + ((u - C) >>> k) does not close in one cycle at 425 MHz.
      - C - (C >> k) + (u << (16 - k)), one compressor and one carry-propagate add.
-     - ``msd_overflow``, and ``make synth`` of tic_msd alone (small build, the accumulator loop closes at
-       1.86 ns before placement).
+     - ``msd_overflow`` (recursive mode at k = 20, full-scale tone), unit ``tic_msd_tb`` cases
+       ``block_full`` and ``window_full`` (N = 2^16 with the largest difference on every pair), which
+       ``make unit`` does not run (known issue), and ``make synth`` of tic_msd alone (small build, the
+       accumulator loop closes at 1.86 ns before placement).
    * - R11
      - high
      - A channel can sit 0.12 Ts from the pinned reference, and a 0.0012 Ts step 20% short cannot reach
        it with plus or minus 0.03 Ts of digital range.
      - The reference stays pinned. The smallest nominal step is 0.0018 Ts (specification, Trim step
        assumption), and the step registers refuse smaller values.
-     - ``reset_apb`` (the step range), and ``cal_spurs_single``, ``cal_spurs_dual`` (skews within
-       0.06 Ts and steps up to 20% short).
+     - ``worst_skew_single``, ``worst_skew_dual`` (the reference at +0.06 Ts and two channels at
+       -0.06 Ts, one with an exact step and one 20% short, both builds: every channel within 0.03 Ts of
+       the reference after acquisition, and the spur target after 2^17 frames), ``reset_apb`` (the step
+       range), and ``cal_spurs_single``, ``cal_spurs_dual`` (skews within 0.06 Ts and steps up to 20%
+       short).
 
 Second review
 =============
@@ -153,7 +176,8 @@ Second review
      - Nothing held the common offset and gain of a group, and a biased update rounding made every gain
        drift in long operation.
      - The offset and gain loops carry common-mode leakage and round without bias.
-     - ``og_drift`` (known issue: the group mean of g rests up to 1.25 LSB from zero).
+     - ``og_drift`` (the group sums of o and g stay within one LSB per channel of zero in both modes at
+       the fastest loop gains).
    * - S6
      - high
      - A calibration reset during a busy event let the old landing write its held pair after the reset,
@@ -186,7 +210,8 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
      - The reset weights and filter make the tracker the lag-1 imbalance with a ring solve, whose gain is
        1.6 to 2 per mode for every tone from 0.02 to 0.24 fs. The multi-lag sets stay loadable for
        Gaussian input.
-     - ``cal_spurs_single`` and ``cal_spurs_dual`` (tones from 0.02 to 0.24 fs, steps up to 20% off).
+     - ``make theory`` (smallest and largest modal loop gain per K over tones from 0.02 to 0.24 fs), and
+       ``cal_spurs_single`` and ``cal_spurs_dual`` (tones from 0.02 to 0.24 fs, steps up to 20% off).
    * - C2
      - high
      - A channel 0.12 Ts from the reference: the held pair of a software move, clamp(d - delta x step),
@@ -194,7 +219,9 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
        rail.
      - An acquisition event holds d' = clamp(d + s - delta x step) with delta = round((d + s) / step), so
        the code takes the whole estimate and d' keeps the remainder.
-     - ``cal_spurs_single`` and ``cal_spurs_dual`` (skews within 0.06 Ts), ``cal_experiment1``.
+     - ``worst_skew_single`` and ``worst_skew_dual`` (a channel 0.12 Ts from the reference, exact step
+       and a step 20% short, the error left after each pass printed), ``cal_spurs_single`` and
+       ``cal_spurs_dual`` (skews within 0.06 Ts), ``cal_experiment1``.
    * - C3
      - high
      - A step learner that starts while the tracker still closes the remaining error reads that motion as
@@ -209,7 +236,9 @@ parts. The reviewer worked by reading and small calculations, and ran no simulat
        does not restart the count, and a long freeze keeps counting.
      - The gain stops at TRACK_FLOOR, the tracker keeps 8 fraction bits of d per mode, a calibration reset
        returns the mode to SETTLE with zero counts, and freeze holds every count.
-     - ``cal_midway`` (calibration reset in mid-convergence), ``track_drift_single`` and ``track_drift_dual``
+     - ``cal_midway`` (calibration reset in mid-convergence), ``worst_skew_single`` and
+       ``worst_skew_dual`` (calibration reset after convergence, the spur target met again 2^17 frames
+       later), ``track_drift_single`` and ``track_drift_dual``
        (a 0.002 Ts ramp followed within the bound of the floor gain, then a freeze of 2^15 slots that
        holds every count and coefficient, and a release at the same gain).
    * - C5
@@ -334,7 +363,8 @@ says. They are kept here so that every fix has its test.
      - Window mode of the MSD bank with TRACK changing at edge S + 16: the clear followed the track level
        one cycle before the window's latched bank mode, so a window could sum onto the previous one.
      - The window-mode clear follows the bank mode latched for the window.
-     - Unit ``tic_msd_tb`` (random case toggling TRACK, cases ``window`` and ``window_full``).
+     - Unit ``tic_msd_tb`` (the random case toggling TRACK, run by ``make unit``, and cases ``window``
+       and ``window_full``, which ``make unit`` does not run).
    * - F11
      - medium
      - Corner inputs after convergence, large build: the window that holds the start of a corner (the

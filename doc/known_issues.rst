@@ -61,6 +61,15 @@ Targets missed
   window inputs of tic_fd_fir behind the frame select of tic_fdcorr (up to 770 ps before the cut and
   900 ps after it). Their paths are timed whole only before placement.
 
+Failing cases
+=============
+
+- A tone at -19 dBFS and 0.02 fs with offsets of +16 and -16 LSB in turn around the group never
+  qualifies (``low_level_single`` 1, ``low_level_dual`` 1, group 0). The offsets are still
+  uncorrected, so they raise the lag-1 MSD of the output and the lag ratio is about 1.2 against
+  QUAL_LAG of 1.5 in every window, and the offset loops, which take only qualified windows, never
+  start. Offsets drawn within 16 LSB qualify and calibrate (``+RANDOM_OFFSETS``).
+
 Checks not yet in CI
 ====================
 
@@ -75,6 +84,8 @@ Checks not yet in CI
   ``make regress`` (``dv/regress.list``).
 - ``make pnr`` and ``make gls`` run outside CI. CI only checks that the layout report script rejects a
   report with a missing section (``make pnr-report-check``).
+- ``make unit`` runs only the random case of ``tic_msd_tb``. Its cases ``block_full``, ``window``,
+  ``window_full``, ``clip_full``, ``s4`` and ``s4_tone`` run only when named with ``+test=``.
 - ``EST_WINDOW`` values 11 to 13, 15 and 16 are not run at the top level (10 and 14 are, in
   ``qual_bounds``), because a window of 2^16 slots makes every decision cost 65,536 frames.
 
