@@ -278,10 +278,12 @@ when any of the following holds, and both group bits carry the same flag:
 - slot n-1 or slot n+1 is invalid, because the derivative taps reach into it,
 - slot n-1 or slot n+1 runs a different mode from slot n,
 - slot n is *unsettled*: it lies between a code strobe that changes the sampling instants of its mode
-  and the landing of those codes (mode switch, hardware reset and calibration reset, see Trim).
+  and the landing of those codes (mode switch, hardware reset and calibration reset, see Trim), or
+  it lies in the run that a calibration reset leaves after cancelling a trim event whose strobe has
+  gone out (see Trim events).
 
-A trim event of the calibration (or a software trim move) does not flag frames, because its landing
-is compensated on exactly the landing frame.
+Apart from that run, a trim event of the calibration (or a software trim move) does not flag frames,
+because its landing is compensated on exactly the landing frame.
 
 Coefficient sets
 ================
@@ -466,6 +468,11 @@ and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
   made, even when the calibration reset is taken on the event's own landing slot, its held pairs are
   never folded into a context, and ``ERR.MOVE_REFUSED`` is not set. A software move accepted while a
   calibration reset waits to be taken is cancelled the same way.
+- The converter still takes the codes of a cancelled software move or automatic event whose strobe
+  has gone out, from the event's landing slot L on, with no compensation. A sync commit or fewer
+  than two free banks can hold the calibration reset back past L. When it is taken on a slot n
+  later than L, slots L to n - 1 are unsettled and flagged like the reset's own slots. A calibration
+  reset taken on or before L needs no such run, because its own unsettled slots cover L.
 
 Automatic events from the estimators (threshold crossings and acquisition handoff) use the same
 mechanism. The reference channel's code never moves.
@@ -510,10 +517,12 @@ mode's working set is cleared to zero, its learned steps return to 2097, its cod
 strobed (strobe slot n), its offset and gain loop counts and fractions are cleared, and the
 estimators' live and committed state is cleared and marked invalid. A
 landing commit of the cleared set is tagged on slot n + 1 + S. Slots n to n + 1 + S are unsettled and
-flagged, so no unflagged frame combines reset codes with old coefficients. From the slot it is taken
-until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``, no deferrable
-commit, software moves refused). An apply still pending on slot n is dropped and ``ERR.APPLY_REFUSED``
-is set, so the landing commits the cleared set. The sample path keeps running throughout.
+flagged, so no unflagged frame combines reset codes with old coefficients. Slots before n are flagged
+as well when the reset has cancelled a trim event after its strobe (see Trim events). From the slot
+it is taken until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``,
+no deferrable commit, software moves refused). An apply still pending on slot n is dropped and
+``ERR.APPLY_REFUSED`` is set, so the landing commits the cleared set. The sample path keeps running
+throughout.
 
 Calibration plane
 =================

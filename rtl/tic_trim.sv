@@ -49,6 +49,8 @@ module tic_trim
   logic        [SETTLE_W-1:0]            land_count_q;  // slots until the landing
   logic        [SETTLE_W-1:0]            land_count_d;
   logic                                  auto_q;  // automatic event
+  logic                                  cal_event_q;  // the busy event is a calibration reset
+  logic                                  cal_event_d;
   logic                                  acquire_q;
   logic        [  GROUPS-1:0]            groups_q;
   lane_idx_t                             event_ref_q;
@@ -98,6 +100,12 @@ module tic_trim
   logic        [SETTLE_W-1:0]            unsettled_count_d;
   logic        [SETTLE_W-1:0]            unsettled_load;
   logic                                  unsettled;
+
+  // Landing of an event cancelled by a calibration reset after its strobe
+  logic                                  lost_q;  // landing slot not reached yet
+  logic                                  lost_d;
+  logic                                  stranded_q;  // at or past that landing, reset not taken
+  logic                                  stranded_d;
 
   // Physical codes
   trim_code_t  [   LANES-1:0]            code_out_q;  // the trim port
@@ -263,14 +271,16 @@ module tic_trim
     strobed_d    = strobed_q;
     mask_d       = mask_q;
     land_count_d = land_count_q;
+    cal_event_d  = cal_event_q;
     prep_count_d = prep_count_q == '0 ? '0 : prep_count_q - 1'b1;
-    if (busy_q && strobed_q && land_count_q != '0) begin
+    if (((busy_q && strobed_q) || lost_q) && land_count_q != '0) begin
       land_count_d = land_count_q - 1'b1;
     end
 
     if (ctx_link_i.cal_take) begin
       busy_d       = 1'b1;
       strobed_d    = 1'b1;
+      cal_event_d  = 1'b1;
       prep_count_d = '0;
       mask_d       = '0;
       land_count_d = cmd_i.settle;
@@ -281,6 +291,7 @@ module tic_trim
       mask_d       = '0;
     end else if (event_start) begin
       busy_d       = 1'b1;
+      cal_event_d  = 1'b0;
       prep_count_d = PREP_LOAD;
       mask_d       = start_mask;
     end else if (event_strobe) begin
@@ -293,6 +304,7 @@ module tic_trim
     if (!rst_ni) begin
       busy_q       <= 1'b0;
       strobed_q    <= 1'b0;
+      cal_event_q  <= 1'b0;
       prep_count_q <= '0;
       mask_q       <= '0;
       land_count_q <= '0;
@@ -306,6 +318,7 @@ module tic_trim
     end else begin
       busy_q       <= busy_d;
       strobed_q    <= strobed_d;
+      cal_event_q  <= cal_event_d;
       prep_count_q <= prep_count_d;
       mask_q       <= mask_d;
       land_count_q <= land_count_d;
@@ -534,7 +547,7 @@ module tic_trim
 
   // UNSETTLED RUN
   assign unsettled_load = cmd_i.settle + 1'b1;
-  assign unsettled = flagged_strobe || unsettled_count_q != '0;
+  assign unsettled = flagged_strobe || unsettled_count_q != '0 || stranded_q;
 
   always_comb begin
     unsettled_count_d = unsettled_count_q == '0 ? '0 : unsettled_count_q - 1'b1;
@@ -548,6 +561,26 @@ module tic_trim
       unsettled_count_q <= '0;
     end else begin
       unsettled_count_q <= unsettled_count_d;
+    end
+  end
+
+  // CANCELLED LANDING
+  // The converter still takes the codes of an event strobed before a calibration reset cancelled its
+  // landing commit. The landing count keeps running, and from the landing slot until the reset is
+  // taken every slot is unsettled. The run is kept in a register, so the slot's flag stays a decode
+  // of flops and the next-slot decision does not see it.
+  assign lost_d = !ctx_link_i.cal_take &&
+                  ((strobed_d && !cal_event_d && ctx_next_i.cal_pending) ||
+                   (lost_q && land_count_q != '0));
+  assign stranded_d = !ctx_link_i.cal_take && (stranded_q || (lost_d && land_count_d == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q     <= 1'b0;
+      stranded_q <= 1'b0;
+    end else begin
+      lost_q     <= lost_d;
+      stranded_q <= stranded_d;
     end
   end
 
@@ -569,7 +602,7 @@ module tic_trim
     trim_next_o.land_mask   = strobed_d && !ctx_link_i.cal_take ? mask_q : '0;
     trim_next_o.land_skew   = held_skew;
     trim_next_o.land_esq    = held_esq;
-    trim_next_o.unsettled   = flagged_next || unsettled_count_d != '0;
+    trim_next_o.unsettled   = flagged_next || unsettled_count_d != '0 || stranded_d;
     trim_next_o.event_busy  = busy_next;
     trim_next_o.switch_land = switch_pipe_d[0];
   end
@@ -605,6 +638,11 @@ module tic_trim
   logic                                   event_strobe_now;
   logic                                   ref_code_kept;
   lane_idx_t                              ref_offset;
+  logic      [        31:0]               event_land_slot_q;  // of the last event strobe
+  logic                                   event_live_q;  // strobed, not landed or cancelled yet
+  logic                                   event_lost_q;  // cancelled by a reset not yet taken
+  logic                                   event_lost_now;
+  logic                                   past_lost_landing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -623,6 +661,35 @@ module tic_trim
       settle_history_q <= {settle_history_q[SETTLE_MAX-1:0], cmd_i.settle};
     end
   end
+
+  // Event strobes followed by slot number. A pending reset cancels before a switch on the same
+  // slot does, so the switch folds nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_land_slot_q <= '0;
+      event_live_q      <= 1'b0;
+      event_lost_q      <= 1'b0;
+    end else begin
+      if (event_strobe) begin
+        event_land_slot_q <= slot_count_q + 32'(cmd_i.settle) + 1'b1;
+      end
+      if (ctx_link_i.cal_take) begin
+        event_live_q <= 1'b0;
+        event_lost_q <= 1'b0;
+      end else if (ctx_link_i.cal_pending && event_live_q) begin
+        event_live_q <= 1'b0;
+        event_lost_q <= 1'b1;
+      end else if (event_strobe) begin
+        event_live_q <= 1'b1;
+      end else if (land_now || ctx_link_i.switch_take) begin
+        event_live_q <= 1'b0;
+      end
+    end
+  end
+
+  assign event_lost_now = !ctx_link_i.cal_take &&
+                          (event_lost_q || (event_live_q && ctx_link_i.cal_pending));
+  assign past_lost_landing = event_lost_now && slot_count_q >= event_land_slot_q;
 
   always_comb begin
     switch_land_expected = 1'b0;
@@ -663,6 +730,15 @@ module tic_trim
 
   `TIC_TRIM_ASSERT(a_pending_reset_cancels,
                    ctx_link_i.cal_pending && !ctx_link_i.cal_take |=> !busy_q)
+
+  // From the landing slot of an event whose landing a reset cancelled after the strobe, every slot
+  // before the reset is taken is unsettled, and no other slot is held unsettled this way.
+  `TIC_TRIM_ASSERT(a_cancelled_landing_unsettled, past_lost_landing |-> unsettled)
+
+  `TIC_TRIM_ASSERT(a_stranded_after_landing,
+                   stranded_q && !ctx_link_i.cal_take |-> past_lost_landing)
+
+  `TIC_TRIM_ASSERT(a_lost_waits_reset, lost_q || stranded_q |-> ctx_link_i.cal_pending)
 
   // Strobes on consecutive slots are legal only when the second is a switch or calibration reset.
   `TIC_TRIM_ASSERT(
