@@ -1142,8 +1142,12 @@ package tic_model_pkg;
         ADDR_TRIM_CTRL: settle = longint'(data[2:0]);
         ADDR_TRIM_MOVE: begin
           if (data[0]) begin
+            // A switch or a calibration reset taken on slot k cancels a move accepted at edge k
+            // before its strobe, as it does an automatic event, so the move reaches no context.
             if (!decision.move_ok) err[ERR_MOVE_REFUSED] = 1;
-            else accept_move(last_slot);
+            else if (switch_next >= 0) switch_cancel(last_slot, "software move");
+            else if (!(event_busy && event_cal && event_strobe_slot == last_slot))
+              accept_move(last_slot);
           end
         end
         ADDR_ERR, ADDR_IRQ_STATUS, ADDR_PATTERN_ERR, ADDR_OVR_STATUS: ;
@@ -1155,9 +1159,12 @@ package tic_model_pkg;
             BASE_MAP_DUAL: lane_map[1][l] = int'(data);
             BASE_OFFSET_STAGE, BASE_GAIN_STAGE, BASE_SKEW_STAGE: ;
             BASE_TRIM_STAGE: trim_stage[l] = int'(data);
+            // A switch on slot k is seen from edge k + 1, so a step write at edge k goes to the
+            // outgoing mode's context.
             BASE_TRIM_STEP: begin
-              step[mode][l] = int'(data);
-              if (view_mode == mode) view_step[l] = int'(data);
+              int m = (switch_next >= 0) ? switch_next : mode;
+              step[m][l] = int'(data);
+              if (view_mode == m) view_step[l] = int'(data);
             end
             default: ;
           endcase
