@@ -505,6 +505,11 @@ A switch into a mode whose map is not a permutation, or a request while another 
 refused with ``ERR.SWITCH_REFUSED``. A switch to the running mode is allowed. It re-applies the mode's lane
 map and strobes its codes.
 
+The switch slot f is seen by register writes from edge f + 1 on. A ``TRIM_STEP`` write that completes
+at edge f therefore goes to the outgoing mode's context, and a software move accepted at edge f is
+cancelled by the switch before its strobe (``ERR.MOVE_REFUSED``). A move accepted at the edge of the
+slot where a calibration reset is taken is cancelled the same way, without the error bit.
+
 Freeze and calibration reset
 ----------------------------
 

@@ -24,18 +24,28 @@ run_unit() {
     return 1
   fi
   local built=$((SECONDS - start))
+  # Named cases of a testbench, each run on every seed
+  local cases=default case
+  [[ $tb == tic_msd_tb ]] && cases="random dual busy block_full window window_full clip_full s4 s4_tone"
   for seed in $seeds; do
-    local log="$obj.$seed.log"
-    start=$SECONDS
-    timeout 1200 "$obj/V$tb" "+seed=$seed" "+SEED=$seed" "+verilator+seed+$((seed + 1))" > "$log" 2>&1
-    local rc=$?
-    if ((rc != 0)) || grep -qE '^\s*(%Error|%Fatal|ERROR|FATAL)|Assertion failed' "$log" ||
-      ! grep -qE '(PASS|PASSED|cycles checked)\s*$|PASS [0-9]+ cycles checked' "$log"; then
-      echo "FAIL $tb $size seed $seed (see $log, build $built s, run $((SECONDS - start)) s)"
-      status=1
-    else
-      echo "PASS $tb $size seed $seed (build $built s, run $((SECONDS - start)) s)"
-    fi
+    for case in $cases; do
+      local log="$obj.$seed.log" name="$tb $size seed $seed" args=()
+      if [[ $case != default ]]; then
+        log="$obj.$case.$seed.log"
+        name="$tb $size $case seed $seed"
+        args=("+test=$case")
+      fi
+      start=$SECONDS
+      timeout 1200 "$obj/V$tb" "+seed=$seed" "+SEED=$seed" "+verilator+seed+$((seed + 1))" "${args[@]}" > "$log" 2>&1
+      local rc=$?
+      if ((rc != 0)) || grep -qE '^\s*(%Error|%Fatal|ERROR|FATAL)|Assertion failed' "$log" ||
+        ! grep -qE '(PASS|PASSED|cycles checked)\s*$|PASS [0-9]+ cycles checked' "$log"; then
+        echo "FAIL $name (see $log, build $built s, run $((SECONDS - start)) s)"
+        status=1
+      else
+        echo "PASS $name (build $built s, run $((SECONDS - start)) s)"
+      fi
+    done
   done
   return $status
 }
