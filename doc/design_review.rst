@@ -350,7 +350,7 @@ says. They are kept here so that every fix has its test.
      - medium
      - An automatic trim request at edge k after a skew apply or an EST_REF change taken on slot k - 1
        was accepted, because tic_trim compared the window's generation with the one before the slot.
-     - tic_ctx hands tic_trim the generation after the slot, a 3-bit increment behind flops.
+     - tic_ctx hands tic_trim the generation after the slot, a 9-bit increment behind flops.
      - ``audit_generation`` (both builds), unit ``tic_trim_tb``, ``make formal``.
    * - F13
      - low

@@ -530,7 +530,7 @@ number. When a value "is set at edge X", a read that completes at edge X + 1 or 
 Generation and restart
 ----------------------
 
-The block keeps a 3-bit generation counter. It advances on the slot of a mode switch, on the slot where
+The block keeps a 9-bit generation counter. It advances on the slot of a mode switch, on the slot where
 a calibration reset is taken, on the slot of an apply that includes SKEW, and on slot k + 1 after a write
 of ``EST_CTRL`` that changes EST_REF completes at edge k. Every slot carries the generation it was
 taken with. A slot that is the switch slot of a mode switch, or the slot where a calibration reset is
@@ -543,6 +543,10 @@ not the present one at its request. For a request at edge k that is the generati
 a skew apply taken on slot k - 1, or an ``EST_CTRL`` write that changes EST_REF and completes at edge
 k - 2, refuses it. Together with the epoch of the write port, this is how a mode
 switch, a calibration reset, a skew load or a reference change cancels work already in flight.
+
+The counter advances at most once per slot, and both of these compares come at most 160 + 3M slots
+after the last slot of the window (256 in the large build). That is fewer than the 512 counts of the
+counter, so a compare never meets a count that has wrapped back to the window's generation.
 
 Windows
 -------
@@ -975,8 +979,9 @@ the mode taken on slot n clears the fractions at edge n + 1, after a fraction ke
 Once s of a group is at least 8, the tracker of the group runs one window late. Each run still finds
 y(m) of its own window, with that window's weights, and keeps it. The update above then uses the y(m)
 kept by the group's previous run instead, and only if that run was late too, found y(m) (SP and SC_1
-not zero) and no generation change came between the two read points. Otherwise the group's working
-set and fractions are left as they are and no skew write-back is made for it. Everything after y(m)
+not zero) and no generation advance came between the two read points, even one that brings the count
+back. Otherwise the group's working set and fractions are left as they are and no skew write-back is
+made for it. Everything after y(m)
 (filter, s, leakage, d and frac) is taken at the run's own read point, and n, the settled flag, step
 learning and the tracking event follow every run, whether it takes a window or not. A window is
 taken only when the next window of its group qualifies and the tracker runs on it, and

@@ -41,6 +41,10 @@ module tic_calseq
   localparam logic [PHASE_W-1:0] PHASE_WRITE = PHASE_W'(CAL_WRITE - 2);  // the port stores 2 edges on
   localparam logic [PHASE_W-1:0] PHASE_EVENT = PHASE_W'(CAL_EVENT - 1);
 
+  if ((1 << GEN_W) <= CAL_EVENT) begin : g_gen_span_check
+    $error("GEN_W wraps within the window schedule");
+  end
+
   typedef enum logic [1:0] {
     PASS_COLLECT = 2'd0,  // block filling, solved on a window that completes it
     PASS_WAIT    = 2'd1   // event accepted, waiting for its landing

@@ -98,7 +98,11 @@ package tic_pkg;
   } commit_src_e;
 
   // GENERATION
-  localparam int unsigned GEN_W = 3;
+  // The count advances at most once per slot. The longest compare of a stamped generation with the
+  // present one, from a window's last slot E to its event request at edge E + CAL_EVENT, spans fewer
+  // than 2^GEN_W slots, so it never meets a count that has wrapped. The tracker's late run spans two
+  // windows and watches every change instead.
+  localparam int unsigned GEN_W = 9;
 
   typedef logic [GEN_W-1:0] gen_t;
 

@@ -65,7 +65,7 @@ module tic_track
   logic [GROUPS-1:0] take_q;  // the waiting window is taken
   logic [GROUPS-1:0] waits_q;
   logic [GROUPS-1:0] update;
-  gen_t gen_q;
+  gen_t gen_q;  // gen_i one cycle before
   logic gen_change;
 
   // Group sums
@@ -142,6 +142,8 @@ module tic_track
   // From a gain of 2^-8 on, a run keeps y of its own window and updates from the y kept at the run
   // before, so a window is taken only when the next read point runs the group too. Any change of
   // the generation in between, which every restart, skew load and reference change makes, drops it.
+  // The change is caught in the cycle it happens and clears waits_q, because the two read points can
+  // be 2^17 slots apart, and the count can come back to the value it had at the first.
   assign present = req_i.mode == MODE_DUAL ? req_i.groups : {1'b0, req_i.groups[0]};
   assign gen_change = gen_i != gen_q;
   assign take = late & waits_q & ~{GROUPS{gen_change}};

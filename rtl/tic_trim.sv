@@ -183,8 +183,7 @@ module tic_trim
   // leaves nothing busy or pending, and an event started, an apply accepted or a calibration reset
   // requested in this cycle refuses it.
   // The generation includes the advance of a switch, a skew apply or a reference change taken on
-  // this slot. A switch here is also refused on its own, so a generation count that has wrapped
-  // back to the window's never lets a request across a switch.
+  // this slot, and the count cannot wrap between the window's last slot and the request.
   assign auto_ok = !cmd_i.freeze && auto_event_i.enable && !busy_d && !ctx_next_i.apply_pending &&
                    !ctx_next_i.cal_pending && !ctx_link_i.switch_take &&
                    auto_event_i.gen == gen_next_i;
