@@ -41,8 +41,8 @@ module tic_calseq
   localparam logic [PHASE_W-1:0] PHASE_WRITE = PHASE_W'(CAL_WRITE - 2);  // the port stores 2 edges on
   localparam logic [PHASE_W-1:0] PHASE_EVENT = PHASE_W'(CAL_EVENT - 1);
 
-  if ((1 << GEN_W) <= CAL_EVENT) begin : g_gen_span_check
-    $error("GEN_W wraps within the window schedule");
+  if ((1 << GEN_W) <= CAL_EVENT || (1 << EPOCH_W) <= CAL_EVENT - CAL_DECIDE) begin : g_span_check
+    $error("GEN_W or EPOCH_W wraps within the window schedule");
   end
 
   typedef enum logic [1:0] {

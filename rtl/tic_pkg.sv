@@ -85,7 +85,9 @@ package tic_pkg;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BANK_HOLD = 12;  // frames until a replaced bank is free
   localparam int unsigned SYNC_GAP = BANK_HOLD;  // minimum distance between applied syncs
-  localparam int unsigned EPOCH_W = 4;
+  // The epoch advances at most once per cycle, and a write-back compares the epoch read at edge
+  // E + CAL_DECIDE with the present one up to edge E + CAL_EVENT, which 2^EPOCH_W must exceed.
+  localparam int unsigned EPOCH_W = 9;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
