@@ -173,6 +173,17 @@ module tic_track_tb;
     #0.1ns;
   endtask
 
+  // A full turn of the count, one change per cycle, which leaves the generation at its old value
+  task automatic wrap_generation();
+    repeat (1 << GEN_W) begin
+      gen = gen + 1'b1;
+      @(posedge clk);
+      #0.1ns;
+    end
+    memory.waits = '{default: 1'b0};
+    generation_changes++;
+  endtask
+
   // expect_late is the number of groups that the case must update from a window that waited, or -1
   // when any number will do.
   task automatic run_case(string name, int expect_late = -1, bit change_in_run = 1'b0);
@@ -373,7 +384,8 @@ module tic_track_tb;
 
   // DIRECTED LATE RUNS
   // A late window is taken by the next read point of its group only, and never across a read point
-  // that runs nothing (its next window failed) or a change of the generation.
+  // that runs nothing (its next window failed) or a change of the generation, even one that brings
+  // the count back.
   task automatic late_runs();
     directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("late run with nothing waiting", 0);
@@ -403,6 +415,11 @@ module tic_track_tb;
     skip_read();
     directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, after two failed windows", 0);
+    wrap_generation();
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, after a full turn of the generation", 0);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, next window after a full turn", 2);
   endtask
 
   initial begin
