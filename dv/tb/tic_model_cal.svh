@@ -295,6 +295,7 @@ class tic_window;
   longint variance[M];
   bit loops_ran[2];
   bit tracker_ran[2];
+  bit tracker_took[2];  // the run updated d from a window
   bit solved[2];
   int solve_code[M];
   longint solve_total[M];  // d + s at the read point, the base of the held pair
@@ -325,6 +326,7 @@ class tic_window;
       reasons[g] = 0;
       loops_ran[g] = 0;
       tracker_ran[g] = 0;
+      tracker_took[g] = 0;
       solved[g] = 0;
       solve_range[g] = 0;
       solve_rail[g] = 0;

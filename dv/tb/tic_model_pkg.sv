@@ -17,6 +17,7 @@ package tic_model_pkg;
   localparam int COUNT_MAX = 65535;
   localparam longint PATTERN_DELAY = 2;  // mismatch of slot n counted at edge n + 2
   localparam longint CLIP_DELAY = 4;  // clip of slot n counted at edge n + 4
+  localparam int GENERATIONS = 512;  // 9-bit generation counter
 
   localparam int D1_TAP[5] = '{0, 13888, -4133, 1054, -148};
   localparam int D2_TAP[5] = '{-48192, 27477, -3953, 633, -61};
@@ -288,6 +289,7 @@ package tic_model_pkg;
     int trim_out[M];
     bit update_next;
     longint unsettled_until;
+    longint cancelled_landing;  // landing slot of a strobed event that a calibration reset cancelled
     longint switch_done_slots[$];  // landing slots of switches, SWITCH_DONE follows one edge later
 
     // Slots and beats
@@ -498,6 +500,7 @@ package tic_model_pkg;
       event_strobed = 0;
       update_next = 0;
       unsettled_until = -1;
+      cancelled_landing = -1;
       switch_done_slots.delete();
       slots.delete();
       beat.delete();
@@ -658,6 +661,7 @@ package tic_model_pkg;
       work[mode].clear();
       cal_pending = 0;
       cal_next = mode;
+      cancelled_landing = -1;
       strobe(n);
       if (event_land_slot > unsettled_until) unsettled_until = event_land_slot;
     endfunction
@@ -712,8 +716,11 @@ package tic_model_pkg;
 
       // A pending calibration reset cancels a busy event from the slot after its request, before
       // any commit, so the event makes no landing commit even on its own landing slot.
+      // The analog step of a strobed event still arrives on its landing slot, so that slot and
+      // the slots after it stay unsettled until the calibration reset is taken.
       if (cal_pending && event_busy) begin
         if (verbose) $display("[MODEL] slot %0d: calibration reset cancels the busy event", n);
+        if (event_strobed && !event_cal) cancelled_landing = event_land_slot;
         event_busy = 0;
       end
 
@@ -785,7 +792,7 @@ package tic_model_pkg;
       // epoch of the working set, generation and restart of the slot
       if (switched || applied != 0 || landing || cal_take) epoch++;
       if (switched || cal_take || applied[2] || ref_change_next) begin
-        gen = (gen + 1) % 8;
+        gen = (gen + 1) % GENERATIONS;
         gen_changes++;
         ref_change_next = 0;
       end
@@ -811,7 +818,7 @@ package tic_model_pkg;
       slot.sync = s.frame_sync;
       slot.mode = mode;
       slot.coef = bank[cur];
-      slot.unsettled = n <= unsettled_until;
+      slot.unsettled = n <= unsettled_until || (cancelled_landing >= 0 && n >= cancelled_landing);
       slot.gen = gen;
       slot.restart = switched || cal_take;
       for (int p = 0; p < M; p++) begin
@@ -1910,6 +1917,7 @@ package tic_model_pkg;
         used   = y;
       end
       w.tracker_ran[g] = 1;
+      w.tracker_took[g] = update;
       seq[w.mode][g].track_settled = shift == w.cfg.track_floor;
       if (update) begin
         track_apply(used, k_size, w.cfg.filter[w.mode], shift, skew, fraction, skew_next,
