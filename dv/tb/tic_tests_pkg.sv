@@ -4811,6 +4811,7 @@ package tic_tests_pkg;
   `include "tic_tests_audit.svh"
   `include "tic_tests_settings.svh"
   `include "tic_tests_gls.svh"
+  `include "tic_tests_hazards.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4916,6 +4917,7 @@ package tic_tests_pkg;
         if (test == null) test = audit_test_for(name, vif, longint'(seed));
         if (test == null) test = settings_test_for(name, vif, longint'(seed));
         if (test == null) test = gls_test_for(name, vif, longint'(seed));
+        if (test == null) test = hazards_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
