@@ -20,6 +20,7 @@ module tic_solve_tb;
 
   int unsigned errors;
   int unsigned cases;
+  int unsigned held_checked;
   int unsigned track_checked;
   int unsigned track_load;  // percent of cycles with a tracker request
   int unsigned worst_cycles[2][3];  // [dual][no, light or heavy tracker load]
@@ -83,6 +84,63 @@ module tic_solve_tb;
     return $sformatf("%8.4f", real'(value) / TS);
   endfunction
 
+  // HELD PAIRS
+  // t = d + s of one lane at full width, from the request alone
+  function automatic wide_t full_total(int unsigned lane);
+    int unsigned ways = ways_of(req.mode);
+    int unsigned g = lane / ways;
+    int unsigned m = lane % ways;
+    int unsigned reference = int'(req.est_ref) % ways;
+    int unsigned offset = (m + ways - reference) % ways;
+    wide_t noise = wide_t'(req.sigma2) * 2 *
+        (req.recursive ? (wide_t'(1) << 16) : (wide_t'(1) << req.block_log2));
+    wide_t root[LANES];
+    wide_t sum = 0;
+    wide_t partial = 0;
+    for (int unsigned c = 0; c < ways; c++) begin
+      wide_t excess = wide_t'(msd.msd[g*ways+c][0]) - noise;
+      root[c] = isqrt(excess < 0 ? wide_t'(0) : excess);
+      sum += root[c];
+    end
+    for (int unsigned i = 1; i <= offset; i++) partial += root[(reference+i)%ways];
+    return wide_t'(req.skew[lane]) + floor_div(wide_t'(ways) * partial * (wide_t'(1) << 20) +
+                                               sum / 2, sum) - wide_t'(offset) * (wide_t'(1) << 20);
+  endfunction
+
+  // The held pair that an event forms from the base must be the clamp of the unsaturated t, for
+  // every moved lane and every code and step, so the base is checked through d' and not alone.
+  function automatic void check_held(string name, solve_result_t got);
+    int unsigned ways = ways_of(req.mode);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned g = lane / ways;
+      wide_t total;
+      wide_t moved;
+      wide_t from_base;
+      wide_t from_total;
+      if (!group_present(req.mode, req.groups, g) || !got.valid[g]) continue;
+      if (lane % ways == int'(req.est_ref) % ways) continue;
+      total = full_total(lane);
+      moved = (wide_t'(got.code[lane]) - wide_t'(req.code[lane])) * wide_t'(req.step[lane]);
+      from_base = clamp(wide_t'(got.base[lane]) - moved, -31457, 31457);
+      from_total = clamp(total - moved, -31457, 31457);
+      held_checked++;
+      if (from_base != from_total) begin
+        fail($sformatf(
+             "%s: lane %0d held d' %0d from the base %0d, %0d from t = %0d (code %0d to %0d, step %0d)",
+             name,
+             lane,
+             from_base,
+             got.base[lane],
+             from_total,
+             total,
+             req.code[lane],
+             got.code[lane],
+             req.step[lane]
+             ));
+      end
+    end
+  endfunction
+
   // A planned range case must also see the range flag of group 0 without a rail in the model.
   task automatic run_case(string name, bit show, bit planned_range = 1'b0);
     solve_result_t expected = model_solve(req, msd);
@@ -123,6 +181,7 @@ module tic_solve_tb;
     begin
       solve_result_t got = result;
       got.done = 1'b0;
+      check_held(name, got);
       if (got != expected) begin
         fail($sformatf("%s: result differs from the model", name));
         $display("  valid %b/%b range %b/%b rail %b/%b clamps %0d/%0d", got.valid, expected.valid,
@@ -269,6 +328,40 @@ module tic_solve_tb;
     run_case($sformatf("range case, s(1) = %f Ts", skew), 1'b0, 1'b1);
   endtask
 
+  // Single mode, reference 0, C = 1,000,000 except 2,829,124 on channel 1, every step 8192. Lane 1
+  // has t = 576584, above 2^19, moves to code 127 and must hold d' = +31457.
+  task automatic wide_base_case();
+    msd = '0;
+    base_request(MODE_SINGLE, 2'b01);
+    req.block_log2 = 5'd13;
+    req.step = {LANES{16'd8192}};
+    for (int unsigned c = 0; c < LANES; c++) msd.msd[c][0] = acc_t'(c == 1 ? 2829124 : 1000000);
+    msd.count = '1;
+    msd.valid = '1;
+    run_case("wide base", 1'b1);
+    if (full_total(1) != 576584 || result.code[1] != 7'd127) begin
+      fail($sformatf("wide base: lane 1 t %0d code %0d, the case expects t = 576584 and code 127",
+                     full_total(1), result.code[1]));
+    end
+  endtask
+
+  // Steps of 32768 to 65535 and one pair far above the others, so that t of most lanes lies
+  // beyond half a sample and many codes reach a rail
+  function automatic void dominated_request();
+    int unsigned ways;
+    random_request();
+    req.sigma2 = $urandom_range(1) != 0 ? '0 : 32'($urandom_range(4000));
+    ways = ways_of(req.mode);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      req.step[l] = $urandom_range(3) == 0 ? 16'hffff : trim_step_t'($urandom_range(65535, 32768));
+      msd.msd[l][0] = acc_t'($urandom_range(4000000, 250000));
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      int unsigned lane = g * ways + $urandom_range(ways - 1);
+      msd.msd[lane][0] = acc_t'({$urandom(), $urandom()} >> $urandom_range(40, 20));
+    end
+  endfunction
+
   function automatic acc_t random_msd();
     unique case ($urandom_range(
         3
@@ -349,6 +442,11 @@ module tic_solve_tb;
     range_case(MODE_SINGLE, 0.093);
     range_case(MODE_DUAL, -0.093);
     range_case(MODE_DUAL, 0.093);
+    wide_base_case();
+    for (int unsigned i = 0; i < 100; i++) begin
+      dominated_request();
+      run_case($sformatf("dominated case %0d", i), 1'b0);
+    end
     repeat (3) tone_case(MODE_SINGLE);
     repeat (3) tone_case(MODE_DUAL);
     for (int unsigned i = 0; i < RANDOM_CASES; i++) begin
@@ -368,8 +466,9 @@ module tic_solve_tb;
     if (track_expected.size() != 0) begin
       fail($sformatf("%0d tracker requests without a response", track_expected.size()));
     end
-    $display("tic_solve_tb (M = %0d): %0d passes, %0d tracker divisions checked, %0d errors",
-             LANES, cases, track_checked, errors);
+    $display(
+        "tic_solve_tb (M = %0d): %0d passes, %0d held pairs and %0d tracker divisions checked, %0d errors",
+        LANES, cases, held_checked, track_checked, errors);
     $display("  cycles from start to done, schedule allows %0d:", DEADLINE);
     $display("    K = %0d: alone %0d, tracker load 30%% %0d, 70%% %0d", LANES, worst_cycles[0][0],
              worst_cycles[0][1], worst_cycles[0][2]);
