@@ -130,7 +130,7 @@ module tic_solve_tb;
              name,
              lane,
              from_base,
-             got.base[lane],
+             wide_t'(got.base[lane]),
              from_total,
              total,
              req.code[lane],
