@@ -4813,6 +4813,7 @@ package tic_tests_pkg;
   `include "tic_tests_gls.svh"
   `include "tic_tests_review.svh"
   `include "tic_tests_release.svh"
+  `include "tic_tests_hazards.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4920,6 +4921,7 @@ package tic_tests_pkg;
         if (test == null) test = gls_test_for(name, vif, longint'(seed));
         if (test == null) test = review_test_for(name, vif, longint'(seed));
         if (test == null) test = release_test_for(name, vif, longint'(seed));
+        if (test == null) test = hazards_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
