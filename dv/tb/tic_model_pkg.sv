@@ -635,6 +635,11 @@ package tic_model_pkg;
         if (event_strobed && !event_cal) write_held_pairs(mode);
         else if (!event_strobed) err_set_next[ERR_MOVE_REFUSED] = 1;
         event_busy = 0;
+      end else if (cal_pending && event_strobed && !event_cal && event_land_slot >= n) begin
+        // A waiting calibration reset has cancelled a strobed event, and the converter still takes
+        // its codes, so its pairs fold as for a busy event. After a strobe only a sync commit holds
+        // such a reset back, so a switch that meets it falls on or before the landing slot.
+        write_held_pairs(mode);
       end
       mode = switch_target;
       switch_pending = 0;

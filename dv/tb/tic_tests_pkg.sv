@@ -4812,6 +4812,7 @@ package tic_tests_pkg;
   `include "tic_tests_settings.svh"
   `include "tic_tests_gls.svh"
   `include "tic_tests_review.svh"
+  `include "tic_tests_fold.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4918,6 +4919,7 @@ package tic_tests_pkg;
         if (test == null) test = settings_test_for(name, vif, longint'(seed));
         if (test == null) test = gls_test_for(name, vif, longint'(seed));
         if (test == null) test = review_test_for(name, vif, longint'(seed));
+        if (test == null) test = fold_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -105,6 +105,8 @@ module tic_trim_tb;
 
   longint unsettled_until;
   longint switch_land_slots[$];
+  longint cancel_land;  // landing slot of a strobed event that a waiting calibration reset cancelled
+  bit cancel_fold;  // its held pairs still fold on a switch
 
   int last[2][M];
   int trend[2][M];
@@ -197,6 +199,8 @@ module tic_trim_tb;
   int count_dropped;
   int count_land;
   int count_fold;
+  int count_cancel_fold;
+  int count_cancel_run;
   int count_cal;
   int count_switch;
   int count_rail;
@@ -273,6 +277,8 @@ module tic_trim_tb;
     pend_auto = 0;
     unsettled_until = -1;
     switch_land_slots.delete();
+    cancel_land = -1;
+    cancel_fold = 0;
     gen_now = 0;
     last_switch = -10;
     map_change = -10;
@@ -359,7 +365,13 @@ module tic_trim_tb;
     exp_landed = 0;
     exp_fold = 0;
 
-    // A requested calibration reset cancels the busy event from the slot after the request.
+    // A requested calibration reset cancels the busy event from the slot after the request. The
+    // converter still takes the codes of a strobed event on its landing slot, so its held pairs
+    // fold on a switch and the slots from its landing are flagged until the reset is taken.
+    if (plan_now.cal_pending && ev_busy && ev_strobed && !ev_cal) begin
+      cancel_land = ev_land;
+      cancel_fold = 1;
+    end
     if (plan_now.cal_pending) ev_busy = 0;
     exp_busy = ev_busy;
 
@@ -390,15 +402,17 @@ module tic_trim_tb;
     // Mode switch
     if (plan_now.switch_take) begin
       count_switch++;
-      if (ev_busy && ev_strobed && !ev_cal) begin
+      if ((ev_busy && ev_strobed && !ev_cal) || cancel_fold) begin
         exp_fold = 1;
         count_fold++;
+        if (cancel_fold) count_cancel_fold++;
         for (int l = 0; l < M; l++) if (ev_mask[l]) work_after[l] = ev_pair[l];
       end else if (ev_busy && !ev_strobed) begin
         exp_refused = 1;
       end
       if (soft_accept || start_auto) exp_refused = 1;
       ev_busy = 0;
+      cancel_fold = 0;
     end
 
     // Landing
@@ -516,6 +530,14 @@ module tic_trim_tb;
       exp_update = 1;
       if (ev_land > unsettled_until) unsettled_until = ev_land;
       gen_now++;
+      cancel_land = -1;
+      cancel_fold = 0;
+    end
+
+    // Landing slot of a cancelled event up to the slot before the calibration reset is taken
+    if (cancel_land >= 0 && n >= cancel_land) begin
+      if (n == cancel_land) count_cancel_run++;
+      if (n > unsettled_until) unsettled_until = n;
     end
 
     // Skew apply or reference change
@@ -623,7 +645,7 @@ module tic_trim_tb;
     bit land = ev_busy && ev_strobed && ev_land == n && !plan_now.switch_take;
     bit strobe = ev_busy && !ev_cal && !ev_strobed && n >= ev_ready && plan_now.event_ok &&
         !plan_now.switch_take && !plan_now.cal_take;
-    bit fold = plan_now.switch_take && ev_busy && ev_strobed && !ev_cal;
+    bit fold = plan_now.switch_take && ((ev_busy && ev_strobed && !ev_cal) || cancel_fold);
     m = plan_now.switch_take ? plan_now.switch_mode : mode;
     for (int l = 0; l < M; l++) begin
       work_after[l] = work[m][l];
@@ -1265,6 +1287,50 @@ module tic_trim_tb;
     finish_case();
   endtask
 
+  // A move on lane 1 is strobed and a calibration reset is requested. A switch is taken while the
+  // reset still waits, on the slot from_land after the move's landing slot. The reset's first slot
+  // is the switch slot, or the landing slot when the switch comes later, and it is held back up to
+  // the switch.
+  task automatic cancel_fold_case(int from_land);
+    longint land;
+    longint switch_slot;
+    quiet_knobs();
+    freeze = 1;
+    for (int l = 0; l < M; l++) stage[l] = code[mode][l];
+    stage[1] = CODE_RESET + 3;
+    @(negedge clk);
+    quiet_stimulus();
+    move_req = 1;
+    cycle_body(0);
+    move_req = 0;
+    while (!(ev_busy && ev_strobed)) quiet_cycle();
+    land = ev_land;
+    switch_slot = land + from_land;
+
+    // Request, then the switch
+    while (slot < (switch_slot < land ? switch_slot : land) - 1) quiet_cycle();
+    p_event_ok = 0;
+    @(negedge clk);
+    quiet_stimulus();
+    cal_request  = 1;
+    force_switch = slot + 1 == switch_slot;
+    cycle_body(0);
+    while (slot < switch_slot - 1) quiet_cycle();
+    p_event_ok = 1000;
+    if (slot < switch_slot) begin
+      force_switch = 1;
+      quiet_cycle();
+    end
+    check(plan_now.switch_take && plan_now.cal_pending && !plan_now.cal_take, $sformatf(
+          "directed: no switch with the reset waiting on slot %0d", switch_slot));
+    quiet_cycle();
+    check(exp_fold && plan_now.cal_pending, $sformatf(
+          "directed: no fold by the switch on slot %0d, landing %0d", switch_slot, land));
+    $display("directed: switch %0d slots from a cancelled landing, fold %0d", from_land,
+             trim_link.land_mask[1]);
+    finish_case();
+  endtask
+
   initial begin
     int seed;
     int cycles;
@@ -1297,6 +1363,7 @@ module tic_trim_tb;
     apply_request_case(0);
     generation_request_case();
     step_write_case();
+    for (int from_land = -2; from_land <= 2; from_land += 2) cancel_fold_case(from_land);
     print_budget = 30;
 
     // Random traffic
@@ -1323,10 +1390,12 @@ module tic_trim_tb;
              count_move, count_acquire, count_track, count_dropped, count_strobe, count_land);
     $display("  folds %0d, switches %0d, calibration resets %0d, rails %0d, armed %0d, learned %0d",
              count_fold, count_switch, count_cal, count_rail, count_armed, count_learned);
+    $display("  after a cancelling calibration reset: folds %0d, flagged landings %0d",
+             count_cancel_fold, count_cancel_run);
     check(
         count_move > 20 && count_acquire > 20 && count_track > 20 && count_dropped > 20 &&
           count_land > 50 && count_fold > 2 && count_cal > 10 && count_rail > 2 &&
-          count_armed > 20 && count_learned > 20,
+          count_armed > 20 && count_learned > 20 && count_cancel_fold >= 3 && count_cancel_run > 0,
         "too few events of some kind for a meaningful run");
     if (errors != 0) $fatal(1, "tic_trim_tb FAILED");
     $display("tic_trim_tb PASSED");
