@@ -866,7 +866,9 @@ running.
   point makes no repeat clear, because the restart clears the estimators and sets the new mode's bank
   level. Its own context repeats it when the mode returns (a calibration reset returns it to SETTLE).
   A skew load or a reference change keeps the context, so the pass whose event it refuses is repeated
-  with a clear.
+  with a clear. When one of them advances the generation between the last slot and the read point of
+  the window that completes a pass, that pass is not solved but repeated with the same clear, because
+  its block was measured before the corrected output changed.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
   window mode (Estimator state). The tracker runs on a window that qualifies with a committed count of
   at least 2^(w - 1), half the window. The landing of a tracking event does not clear C.

@@ -115,6 +115,8 @@ module tic_calseq
   logic window_current;  // the window's generation and mode are the present ones
   logic run_ok;
   logic [GROUPS-1:0] decide_d;  // the group's window qualified and the plane may act on it
+  logic [GROUPS-1:0] pass_full;  // the window completes the group's pass, in any generation
+  logic [GROUPS-1:0] pass_lapsed;  // that window's generation is gone, the pass repeats
   logic [GROUPS-1:0] loops_d;
   logic [GROUPS-1:0] solve_d;
   logic [GROUPS-1:0] track_d;
@@ -188,9 +190,12 @@ module tic_calseq
     for (int g = 0; g < GROUPS; g++) begin
       decide_d[g] = run_ok && groups_present[g] && pass_q[g];
       loops_d[g] = decide_d[g] && og_taken_i[g];
-      solve_d[g] = decide_d[g] && msd_i.valid[g] && !stale_q[g] &&
-                   state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
-                   msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
+      pass_full[g] = cfg.enable && !freeze_before_q && window_i.mode == mode &&
+                     groups_present[g] && pass_q[g] && msd_i.valid[g] && !stale_q[g] &&
+                     state_q[mode][g] == CAL_ACQUIRE && pass_state_q[mode][g] == PASS_COLLECT &&
+                     msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
+      solve_d[g] = pass_full[g] && window_i.gen == gen_i;
+      pass_lapsed[g] = pass_full[g] && window_i.gen != gen_i;
       track_d[g] = loops_d[g] && !stale_q[g] && state_q[mode][g] == CAL_TRACK &&
                    msd_i.count[g] >= ELIG_COUNT_W'(1) << (cfg.window_log2 - 5'd1);
     end
@@ -489,7 +494,9 @@ module tic_calseq
   // acquiring group's bank in block mode unless the window's RECURSIVE is set.
   // A restart after the read point hands the estimators to another context, which the restart
   // itself clears, so the pass is not repeated on them. A skew load or a reference change leaves the
-  // context in place, and the pass whose event it refuses is repeated with a clear.
+  // context in place, and the pass whose event it refuses is repeated with a clear. When either
+  // comes between the last slot and the read point of the window that completes a pass, the block
+  // predates the corrected output, so that pass is repeated at the read point instead of solved.
   logic restart_seen_q;
 
   assign restart_now = ctx_link_i.switch_take || ctx_link_i.cal_take;
@@ -511,7 +518,7 @@ module tic_calseq
       settle_done[g] = loops_d[g] && state_q[mode][g] == CAL_SETTLE &&
                        settled_q[mode][g] + 1'b1 >= cfg.acq_settled;
       pass_accepted[g] = acquire_req && acquire_group[g] && auto_status_i.accepted;
-      pass_clear[g] = (at_read && settle_done[g] && !restart_now) ||
+      pass_clear[g] = (at_read && (settle_done[g] || pass_lapsed[g]) && !restart_now) ||
                       (event_cycle && solve_q[g] && !pass_accepted[g] && context_kept);
       land_clear[g] = land_delay_q[LAND_DELAY-1] && land_groups_q[g];
     end
@@ -674,6 +681,20 @@ module tic_calseq
   `TIC_CALSEQ_ASSERT(
       a_repeat_acquire,
       event_cycle && restart_seen_q && !restart_now |-> ((acquire_d ^ acquire_q) & ~land_clear) == '0)
+
+  // A window of an old generation that completes a pass is not solved, and the pass repeats with
+  // a clear at the next window start.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_lapsed_check
+    logic lapsed;
+
+    assign lapsed = at_read && !restart_now && cfg.enable && !freeze_before_q &&
+                    window_i.gen != gen_i && window_i.mode == mode && groups_present[g] &&
+                    pass_q[g] && !stale_q[g] && state_q[mode][g] == CAL_ACQUIRE &&
+                    pass_state_q[mode][g] == PASS_COLLECT &&
+                    msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
+
+    `TIC_CALSEQ_ASSERT(a_lapsed_pass, lapsed |-> !solve_d[g] ##1 clear_q[g] && stale_q[g])
+  end
 
   `undef TIC_CALSEQ_ASSERT
 `endif

@@ -225,10 +225,15 @@ endclass
 // Eight EST_CTRL writes, each changing EST_REF (1 to 7 and back to 0), bring a 3-bit generation back
 // to its value. Placed between the last slot of a window that completes a pass and its read point,
 // nothing of the window runs, and between the read point and the request, the event is dropped.
+// With +KEEP_PASS the pass of the stale window is left to repeat instead of being cut by a
+// calibration reset.
 class tic_test_hazard_generation extends tic_hazard_test;
+  bit keep_pass;
+
   function new(virtual tic_tb_if vif, longint unsigned seed);
     super.new("hazard_generation", vif, seed);
     watchdog_cycles = 3000000;
+    keep_pass = $test$plusargs("KEEP_PASS");
   endfunction
 
   task reference_burst(string tag);
@@ -298,8 +303,12 @@ class tic_test_hazard_generation extends tic_hazard_test;
           "%s: OG_COUNT %0d unchanged by the stale window (%0d)", tag, count_after[0],
           count_before[0]));
 
-    // Restart the sequence before the next window ends. Whether a pass keeps a full block across
-    // a window that was stale at its read point is left to the pass after a clear.
+    if (keep_pass) begin
+      repeated_pass(last, tag);
+      return;
+    end
+
+    // Restart the sequence before the next window ends
     wr(ADDR_CTRL, 32'h2);
     no_event_after(last + EVENT_EDGE, tag);
     read_lanes(BASE_ACQ_EST, estimate_after);
@@ -307,6 +316,50 @@ class tic_test_hazard_generation extends tic_hazard_test;
       check(estimate_after[l] == estimate_before[l], $sformatf(
             "%s: ACQ_EST[%0d] %0d unchanged (%0d)", tag, l, estimate_after[l], estimate_before[l]));
     rd_expect(ADDR_ERR, 0, 32'h1 << ERR_AUTO_DROPPED);
+  endtask
+
+  // The clear of the repeat binds to the window after the next one. The next window qualifies on
+  // the old full block, so it must not be solved, and the pass solved after it starts no earlier
+  // than the cleared window.
+  task repeated_pass(longint last, string tag);
+    tic_window w;
+    longint next_last = sb.model.window.last;
+    longint cleared = next_last + 1;
+    int estimate[LANES];
+    check(sb.model.window.first == last + 1, $sformatf(
+          "%s: window %0d..%0d follows the stale one", tag, sb.model.window.first, next_last));
+    wait_slot(next_last + 8);
+    model_sync();
+    check(sb.model.com_count[0] >= (64'sd1 <<< sb.model.window.cfg.block_log2), $sformatf(
+          "%s: committed count %0d still holds the old block", tag, sb.model.com_count[0]));
+    wait_slot(next_last + DECIDE_EDGE + 2);
+    model_sync();
+    w = sb.model.last_decision;
+    check(w.last == next_last && w.passed[0] && !(w.solved[0] || w.solved[1]), $sformatf(
+          "%s: window %0d qualifies and is not solved", tag, next_last));
+    rd_expect(ADDR_ERR, 0, 32'h1 << ERR_AUTO_DROPPED);
+
+    w = null;
+    for (int i = 0; i < 8 && w == null; i++) begin
+      wait_decisions(1);
+      if (sb.model.last_decision.solved[0] || sb.model.last_decision.solved[1])
+        w = sb.model.last_decision;
+    end
+    check(w != null && w.first >= cleared, $sformatf(
+          "%s: the repeated pass is solved on a window from slot %0d on", tag, cleared));
+    if (w == null) return;
+    wait_slot(w.last + EVENT_EDGE + 4);
+    read_lanes(BASE_ACQ_EST, estimate);
+    for (int l = 0; l < LANES; l++)
+      if (w.solved[l/channels()])
+        check(estimate[l] == int'(w.solve_estimate[l]), $sformatf(
+              "%s: ACQ_EST[%0d] %0d shows the repeated pass (%0d)",
+              tag,
+              l,
+              estimate[l],
+              w.solve_estimate[l]
+              ));
+    note($sformatf("%s: pass repeated, solved on window %0d..%0d", tag, w.first, w.last));
   endtask
 
   task before_request();
