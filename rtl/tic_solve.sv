@@ -621,6 +621,29 @@ module tic_solve
     end
   end
 
+  // Tracker requests of the last DIV_LATENCY cycles
+  typedef struct packed {
+    logic                 valid;
+    logic [DIV_TAG_W-1:0] tag;
+  } track_asked_t;
+
+  track_asked_t [DIV_LATENCY-1:0] track_asked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_asked_q <= '0;
+    end else begin
+      track_asked_q <= {
+        track_asked_q[DIV_LATENCY-2:0],
+        track_asked_t'{valid: track_div_i.valid, tag: track_div_i.tag}
+      };
+    end
+  end
+
+  logic track_answer_asked;
+  assign track_answer_asked = track_asked_q[DIV_LATENCY-1].valid &&
+      track_div_o.tag == track_asked_q[DIV_LATENCY-1].tag;
+
   `TIC_SOLVE_ASSERT(a_start_known, !$isunknown(req_i.start))
   // C_1 read as it stood at the read point
   `TIC_SOLVE_ASSERT(a_msd_stable_in_roots, root_issue_q |-> $stable(msd_lag1))
@@ -635,6 +658,7 @@ module tic_solve
                     solve_resp && resp_tag.batch == BATCH_SKEW |-> !div_resp.saturated)
   `TIC_SOLVE_ASSERT(a_answer_in_divide, solve_resp |-> phase_q == PHASE_DIVIDE)
   `TIC_SOLVE_ASSERT(a_track_answered, track_div_i.valid |-> ##(DIV_LATENCY) track_div_o.valid)
+  `TIC_SOLVE_ASSERT(a_track_answer_asked, track_div_o.valid |-> track_answer_asked)
   `TIC_SOLVE_ASSERT(a_ready_before_issue,
                     next_op.valid && div_batch_q == BATCH_CODE |-> ready_q[next_lane])
 
