@@ -270,9 +270,9 @@ mutants:
 
 # FORMAL
 # Each proof runs in its own folder, and every proof runs even after another fails. sby exits
-# non-zero on a failed, undecided or broken proof. tic_ring_core (k-induction) and tic_land (abc pdr)
-# are unbounded, and tic_ring is bounded at depth 24. tic_land_pair is bounded at depth 24 and needs
-# more than 40 minutes, so it runs only when named (FORMAL_PROOFS=tic_land_pair). The proof tops then
+# non-zero on a failed, undecided or broken proof. tic_ring_core (k-induction), tic_land and
+# tic_land_pair (abc pdr) are unbounded, and tic_ring is bounded at depth 24. tic_land_pair is too
+# slow for CI, so it runs only when named (FORMAL_PROOFS=tic_land_pair). The proof tops then
 # run under random traffic in Verilator, so that every proof property also runs as a concurrent
 # assertion, also with calibration resets taken over pending applies (+reset_over_apply).
 FORMAL_DIR := dv/formal

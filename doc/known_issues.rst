@@ -64,12 +64,13 @@ Targets missed
 Checks not yet in CI
 ====================
 
-- The proof of the landed pair values (``make formal FORMAL_PROOFS=tic_land_pair``, bounded, depth 24)
-  passed steps 0 to 22 in 30 minutes and was stopped at 40, so it covers one event only up to S = 4.
-  In CI these values rest on random simulation of the proof tops with real loads and held pairs (about
-  3,200 per seed). The landing proofs land one fixed pair and load zeros, so the held-pair arithmetic is
-  checked in simulation only, and they read tic_ctx and tic_trim without their own assertions, which
-  read_slang refuses.
+- The proof of the landed pair values (``make formal FORMAL_PROOFS=tic_land_pair``, abc pdr,
+  unbounded, small build, S = 1 to 5) passes, but it took 7 to 14 minutes on a shared machine (404 to
+  619 s of processor time), so it runs outside CI. In CI these values rest on random simulation of the
+  proof tops with real loads and held pairs (about 3,200 per seed). The proof lands one held pair, free
+  but fixed for the run, loads zeros and drives software moves and calibration resets only, so the
+  held-pair arithmetic and the pairs of automatic events are checked in simulation only. The landing
+  proofs read tic_ctx and tic_trim without their own assertions, which read_slang refuses.
 - CI runs every small spur seed, large spur seeds 1, 2, 6, 10, 12, 15 and 20 of each mode and RMSE seed 1.
   The other 26 large spur seeds, RMSE seeds 2 to 30 and the RMSE runs over 2^20 frames run only in
   ``make regress`` (``dv/regress.list``).

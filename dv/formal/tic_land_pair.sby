@@ -1,11 +1,13 @@
 [options]
-mode bmc
-# Reset holds steps 0 to 2. A move accepted on step 3 strobes on step 15 (TRIM_PREP = 12), lands on
-# step 21 at S = 5 and has its pair checked on step 23, the last step of this depth.
-depth 24
+# Unbounded on the small build (8 lanes) for S = 1 to 5, any watched channel and any held pair. The
+# pair is fixed for the run, loads carry zeros and only software moves and calibration resets are
+# driven, so the held-pair arithmetic and automatic events are left to simulation. Bounded model
+# checking reaches only the first event at a depth that finishes, because a move is checked 15 + S
+# steps after its request.
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 # The sequencer and the trim unit are read without their own assertions, which keeps their copies
