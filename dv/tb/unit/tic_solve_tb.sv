@@ -329,7 +329,7 @@ module tic_solve_tb;
   endtask
 
   // Single mode, reference 0, C = 1,000,000 except 2,829,124 on channel 1, every step 8192. Lane 1
-  // has t = 576584, above 2^19, moves to code 127 and must hold d' = +31457.
+  // has t above 2^19 (576584 at M = 8), moves to code 127 and must hold d' = +31457.
   task automatic wide_base_case();
     msd = '0;
     base_request(MODE_SINGLE, 2'b01);
@@ -339,8 +339,8 @@ module tic_solve_tb;
     msd.count = '1;
     msd.valid = '1;
     run_case("wide base", 1'b1);
-    if (full_total(1) != 576584 || result.code[1] != 7'd127) begin
-      fail($sformatf("wide base: lane 1 t %0d code %0d, the case expects t = 576584 and code 127",
+    if (full_total(1) < (1 << 19) || result.code[1] != 7'd127) begin
+      fail($sformatf("wide base: lane 1 t %0d code %0d, the case expects t above 2^19 and code 127",
                      full_total(1), result.code[1]));
     end
   endtask
@@ -356,7 +356,7 @@ module tic_solve_tb;
       req.step[l] = $urandom_range(3) == 0 ? 16'hffff : trim_step_t'($urandom_range(65535, 32768));
       msd.msd[l][0] = acc_t'($urandom_range(4000000, 250000));
     end
-    for (int unsigned g = 0; g < GROUPS; g++) begin
+    for (int unsigned g = 0; g < LANES / ways; g++) begin  // groups present in the mode
       int unsigned lane = g * ways + $urandom_range(ways - 1);
       msd.msd[lane][0] = acc_t'({$urandom(), $urandom()} >> $urandom_range(40, 20));
     end
