@@ -466,9 +466,17 @@ and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
   outgoing context's working set, whose codes already include the move, and the landing commit is not
   made. If the strobe has not gone out, the event is dropped and ``ERR.MOVE_REFUSED`` is set.
 - A calibration reset cancels a busy event from the slot after its request. Its landing commit is not
-  made, even when the calibration reset is taken on the event's own landing slot, its held pairs are
-  never folded into a context, and ``ERR.MOVE_REFUSED`` is not set. A software move accepted while a
-  calibration reset waits to be taken is cancelled the same way.
+  made, even when the calibration reset is taken on the event's own landing slot, and
+  ``ERR.MOVE_REFUSED`` is not set. Its held pairs reach a context only through a mode switch, as given
+  in the next item. A software move accepted while a calibration reset waits to be taken is cancelled
+  the same way.
+- A mode switch taken while the calibration reset still waits to be taken, after the reset has
+  cancelled an event whose strobe had gone out, writes that event's held pairs into the outgoing
+  context's working set, as a switch does for a busy event after its strobe. The outgoing codes
+  already include the move, so the pairs must follow them. This holds on the first slot of the
+  cancellation and on later slots, before or after the event's landing slot has been reached. Only
+  the first such switch writes the pairs. The landing commit is still not made, and the calibration
+  reset is taken later on the new running mode.
 - The converter still takes the codes of a cancelled software move or automatic event whose strobe
   has gone out, from the event's landing slot L on, with no compensation. A sync commit or fewer
   than two free banks can hold the calibration reset back past L. When it is taken on a slot n

@@ -242,8 +242,10 @@ module tic_ctx
   assign mode_next = switch_take ? switch_mode_q : mode_q;
   assign set_change = switch_take || apply_take || land_take || cal_take;
 
-  // A switch folds the held pairs of an event whose strobe has gone out into the outgoing mode.
-  assign fold = switch_take && !cal_pending_q;
+  // A switch folds the held pairs of an event whose strobe has gone out into the outgoing mode,
+  // also when a waiting calibration reset has cancelled that event. The landing mask of the trim
+  // unit names the channels and is empty when there is nothing to fold.
+  assign fold = switch_take;
 
   // STAGING SET
   // A staging write completing at edge k takes effect at edge k, so an apply on slot k must see it.
@@ -644,6 +646,15 @@ module tic_ctx
   `TIC_CTX_ASSERT(a_sync_finds_bank, !sync_take || free_count != '0)
 
   `TIC_CTX_ASSERT(a_land_has_pairs, !trim_link_i.land_now || trim_link_i.event_busy)
+
+  // A switch writes every held pair that the trim unit presents into the outgoing context, and no
+  // other source overrides it.
+  for (genvar l = 0; l < LANES; l++) begin : g_fold_assert
+    `TIC_CTX_ASSERT(a_fold_writes_pairs,
+                    !(switch_take && trim_link_i.land_mask[l]) ||
+                    (work_d[mode_q][l].skew == trim_link_i.land_skew[l] &&
+                     work_d[mode_q][l].esq == trim_link_i.land_esq[l]))
+  end
 
   `TIC_CTX_ASSERT(a_reset_not_on_sync, !(cal_take && sync_take))
 

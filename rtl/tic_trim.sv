@@ -51,6 +51,8 @@ module tic_trim
   logic                                  auto_q;  // automatic event
   logic                                  cal_event_q;  // the busy event is a calibration reset
   logic                                  cal_event_d;
+  logic                                  kept_q;  // pairs of a strobed event a reset cancelled
+  logic                                  kept_d;
   logic                                  acquire_q;
   logic        [  GROUPS-1:0]            groups_q;
   lane_idx_t                             event_ref_q;
@@ -60,6 +62,8 @@ module tic_trim
   skew_t       [   LANES-1:0]            held_skew;
   esq_t        [   LANES-1:0]            held_esq;
   logic                                  prep_done;
+  logic                                  prep_load;
+  logic                                  prep_start;
 
   // Operands of an accepted event
   trim_code_t  [   LANES-1:0]            accept_code;
@@ -288,7 +292,7 @@ module tic_trim
       busy_d       = 1'b0;
       strobed_d    = 1'b0;
       prep_count_d = '0;
-      mask_d       = '0;
+      mask_d       = kept_d ? mask_q : '0;
     end else if (event_start) begin
       busy_d       = 1'b1;
       cal_event_d  = 1'b0;
@@ -336,6 +340,21 @@ module tic_trim
     end
   end
 
+  // PAIRS KEPT FOR A SWITCH
+  // A calibration reset that cancels an event after its strobe leaves the event's mask and held
+  // pairs in place until the reset is taken, so a switch taken in between still folds them into the
+  // outgoing context. The first such switch uses them up.
+  assign kept_d = !ctx_link_i.cal_take && !ctx_link_i.switch_take &&
+                  (kept_q || (strobed_q && !cal_event_q && ctx_link_i.cal_pending));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= 1'b0;
+    end else begin
+      kept_q <= kept_d;
+    end
+  end
+
   // NEXT SLOT DECISION
   // The strobe and the landing of slot n + 1 are decided in the cycle before edge n + 1 from the
   // event state after slot n, so the trim port comes straight from flops.
@@ -378,11 +397,16 @@ module tic_trim
     end
   end
 
+  // A move accepted while a calibration reset waits is cancelled before it strobes, so its operands
+  // are not taken. This keeps the pairs of an event that the reset cancelled after its strobe.
+  assign prep_load  = accept && !ctx_link_i.cal_pending;
+  assign prep_start = event_start && !ctx_link_i.cal_pending;
+
   tic_trim_prep u_prep (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .load_i (accept),
-      .start_i(event_start),
+      .load_i (prep_load),
+      .start_i(prep_start),
       .base_i (accept_base),
       .delta_i(accept_delta),
       .step_i (event_step),
@@ -587,7 +611,7 @@ module tic_trim
   // LINKS AND STATUS
   always_comb begin
     trim_link_o.land_now    = land_now;
-    trim_link_o.land_mask   = strobed_q ? mask_q : '0;
+    trim_link_o.land_mask   = strobed_q || kept_q ? mask_q : '0;
     trim_link_o.land_skew   = held_skew;
     trim_link_o.land_esq    = held_esq;
     trim_link_o.unsettled   = unsettled;
@@ -595,11 +619,11 @@ module tic_trim
     trim_link_o.switch_land = switch_land;
   end
 
-  // An event never strobes in the cycle it starts, so the mask of a strobed event is the one
-  // already held, and the software move compare stays off this output.
+  // An event never strobes in the cycle it starts, so the mask of a strobed or kept event is the
+  // one already held, and the software move compare stays off this output.
   always_comb begin
     trim_next_o.land_now    = land_now_next;
-    trim_next_o.land_mask   = strobed_d && !ctx_link_i.cal_take ? mask_q : '0;
+    trim_next_o.land_mask   = (strobed_d && !ctx_link_i.cal_take) || kept_d ? mask_q : '0;
     trim_next_o.land_skew   = held_skew;
     trim_next_o.land_esq    = held_esq;
     trim_next_o.unsettled   = flagged_next || unsettled_count_d != '0 || stranded_d;
@@ -643,6 +667,12 @@ module tic_trim
   logic                                   event_lost_q;  // cancelled by a reset not yet taken
   logic                                   event_lost_now;
   logic                                   past_lost_landing;
+  logic      [   LANES-1:0]               event_mask_q;  // of the last event strobe
+  skew_t     [   LANES-1:0]               event_skew_q;
+  esq_t      [   LANES-1:0]               event_esq_q;
+  logic                                   event_folded_q;  // a switch has taken the lost pairs
+  logic                                   lost_fold;  // switch that must fold the lost pairs
+  logic                                   pairs_presented;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -663,15 +693,21 @@ module tic_trim
   end
 
   // Event strobes followed by slot number. A pending reset cancels before a switch on the same
-  // slot does, so the switch folds nothing.
+  // slot does, and the switch then folds the cancelled event's pairs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_land_slot_q <= '0;
       event_live_q      <= 1'b0;
       event_lost_q      <= 1'b0;
+      event_folded_q    <= 1'b0;
     end else begin
       if (event_strobe) begin
         event_land_slot_q <= slot_count_q + 32'(cmd_i.settle) + 1'b1;
+      end
+      if (event_strobe || ctx_link_i.cal_take) begin
+        event_folded_q <= 1'b0;
+      end else if (lost_fold) begin
+        event_folded_q <= 1'b1;
       end
       if (ctx_link_i.cal_take) begin
         event_live_q <= 1'b0;
@@ -687,9 +723,21 @@ module tic_trim
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (event_strobe) begin
+      event_mask_q <= mask_q;
+      event_skew_q <= held_skew;
+      event_esq_q  <= held_esq;
+    end
+  end
+
   assign event_lost_now = !ctx_link_i.cal_take &&
                           (event_lost_q || (event_live_q && ctx_link_i.cal_pending));
   assign past_lost_landing = event_lost_now && slot_count_q >= event_land_slot_q;
+  assign lost_fold = ctx_link_i.switch_take && event_lost_now && !event_folded_q;
+  assign pairs_presented = trim_link_o.land_mask == event_mask_q &&
+                           trim_link_o.land_skew == event_skew_q &&
+                           trim_link_o.land_esq == event_esq_q;
 
   always_comb begin
     switch_land_expected = 1'b0;
@@ -740,6 +788,14 @@ module tic_trim
 
   `TIC_TRIM_ASSERT(a_lost_waits_reset, lost_q || stranded_q |-> ctx_link_i.cal_pending)
 
+  // The first switch taken while the reset waits folds the cancelled event's own pairs, as a switch
+  // does for a busy event after its strobe. No other switch folds anything.
+  `TIC_TRIM_ASSERT(a_lost_pairs_fold, lost_fold |-> pairs_presented)
+
+  `TIC_TRIM_ASSERT(
+      a_fold_only_strobed,
+      ctx_link_i.switch_take && trim_link_o.land_mask != '0 |-> event_live_q || lost_fold)
+
   // Strobes on consecutive slots are legal only when the second is a switch or calibration reset.
   `TIC_TRIM_ASSERT(
       a_update_pulse,
@@ -770,7 +826,7 @@ module tic_trim
 
   `TIC_TRIM_ASSERT(a_event_not_learning, event_start |-> (learn_we & start_mask) == '0)
 
-  `TIC_TRIM_ASSERT(a_next_mask_held, trim_next_o.land_mask == (strobed_d ? mask_d : '0))
+  `TIC_TRIM_ASSERT(a_next_mask_held, trim_next_o.land_mask == (strobed_d || kept_d ? mask_d : '0))
 
   `TIC_TRIM_ASSERT(a_strobed_busy, !strobed_q || busy_q)
 
