@@ -401,3 +401,53 @@ says. They are kept here so that every fix has its test.
      - ``cal_corners_single``, ``cal_corners_dual`` (both builds), ``cal_spurs_dual`` small 20, unit
        ``tic_track_tb`` (late runs taken, dropped after a failed window and after a generation
        change).
+   * - F15
+     - low
+     - The solver saturated t = d + s to 20 bits before the held pair of an acquisition event was formed.
+       With t above 0.5 Ts and a step of 8192, lane 1 moved to code 127 and held d' = 8191 instead of
+       +31457, leaving 0.022 Ts uncompensated on unflagged frames.
+     - The event base is 24 bits. Every clamp(t - (code' - code) x step) with 127 codes of at most
+       65,535 is then the same as on the unsaturated t.
+     - Unit ``tic_solve_tb`` (the wide-base case from this stimulus, and dominated pairs with steps of
+       32,768 to 65,535, each held pair checked against the test's own full-width t).
+   * - F16
+     - high
+     - A calibration reset requested one edge before an event's landing slot, with a sync apply on that
+       slot, cancelled the landing commit but was itself held to the next slot. The landing slot went
+       out unflagged with the new code and no compensation.
+     - The slots from a cancelled landing up to the slot where the calibration reset is taken are
+       unsettled and flagged.
+     - ``hazard_cal_landing`` (the case above and S = 1 to 5, reset held by a sync, on the landing and
+       before it), unit ``tic_trim_tb``.
+   * - F17
+     - medium
+     - The generation was 3 bits. Eight reference changes between a window's last slot and its read
+       point or event request brought it back, so a pass measured before them was accepted.
+     - The generation is 9 bits, more than the 160 + 3M slots of the longest compare, and the
+       sequencer checks this at elaboration. The late tracker drops its kept window on any advance.
+     - ``hazard_generation``, ``hazard_track_late`` (512 advances between two read points), unit
+       ``tic_track_tb`` (a full turn of the count).
+   * - F18
+     - medium
+     - The write port's epoch was 4 bits. Forty calibration resets in one write-back schedule brought it
+       back to the value read at the read point, so a stale write-back reached the cleared working
+       set.
+     - The epoch is 9 bits, more than the advances that fit between the read point and the last
+       write-back.
+     - ``hazard_epoch`` (calibration resets back to back inside one schedule).
+   * - F19
+     - high
+     - A sync mode switch taken while a calibration reset waited, after the reset had cancelled a
+       strobed event, folded nothing. The outgoing context kept the moved codes without their held
+       pairs, and switching back put them out off by the code step on unflagged frames.
+     - Such a switch writes the event's held pairs into the outgoing context, as it does for a busy
+       event after its strobe.
+     - ``fold_switch`` (switch before, on and after the landing slot, then switch back), unit
+       ``tic_trim_tb``.
+   * - F20
+     - medium
+     - A reference change or skew load between the last slot of the window that completes an
+       acquisition pass and its read point left the pass collecting, and it was solved on the next
+       window with the block measured before the change.
+     - Such a pass is not solved and is repeated with a clear.
+     - ``hazard_generation`` with ``+KEEP_PASS``.

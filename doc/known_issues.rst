@@ -93,6 +93,10 @@ Checks not yet in CI
 Weaknesses found by reasoning or by a probe
 ===========================================
 
+- A skew load inside an acquisition block is caught only when it falls between the last slot and the
+  read point of the window that completes the pass, which then repeats. A load elsewhere in the block
+  leaves a block measured partly before it, and that pass is solved. Skew loads are accepted only while
+  frozen, and the tracker removes the error left by the pass.
 - ``cal_experiment1`` traces 12 windows, so its independent loop check never reaches the late offset
   and gain loop runs (n of 15 and more). Those are checked by the scoreboard and by ``tic_offgain_tb``.
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken
