@@ -190,8 +190,8 @@ rmse-long:
 	done < $$list; exit $$status
 
 # REGRESSION
-# Outside CI. The calibration runs of the CI list and every line of REGRESS_LIST (the remaining spur
-# seeds, the RMSE seeds and the long runs), on both builds. It prints every SUMMARY line, the misses
+# Outside CI. The calibration runs of the CI list and every line of REGRESS_LIST (the RMSE seeds and
+# the long runs), on both builds. It prints every SUMMARY line, the misses
 # per build and mode, and a table of every run that failed or is known, and fails on a failed run
 # that is not marked known.
 REGRESS_LIST ?= dv/regress.list

@@ -115,8 +115,8 @@ First review
      - Eq. (11) written as C + ((u - C) >>> k) does not close in one cycle at 425 MHz.
      - C - (C >> k) + (u << (16 - k)), one compressor and one carry-propagate add.
      - ``msd_overflow`` (recursive mode at k = 20, full-scale tone), unit ``tic_msd_tb`` cases
-       ``block_full`` and ``window_full`` (N = 2^16 with the largest difference on every pair), which
-       ``make unit`` does not run (known issue), and ``make synth`` of tic_msd alone (small build, the
+       ``block_full`` and ``window_full`` (N = 2^16 with the largest difference on every pair), and
+       ``make synth`` of tic_msd alone (small build, the
        accumulator loop closes at 1.86 ns before placement).
    * - R11
      - high
@@ -363,8 +363,8 @@ says. They are kept here so that every fix has its test.
      - Window mode of the MSD bank with TRACK changing at edge S + 16: the clear followed the track level
        one cycle before the window's latched bank mode, so a window could sum onto the previous one.
      - The window-mode clear follows the bank mode latched for the window.
-     - Unit ``tic_msd_tb`` (the random case toggling TRACK, run by ``make unit``, and cases ``window``
-       and ``window_full``, which ``make unit`` does not run).
+     - Unit ``tic_msd_tb`` (the random case toggling TRACK, and cases ``window`` and ``window_full``, all
+       run by ``make unit``).
    * - F11
      - medium
      - Corner inputs after convergence, large build: the window that holds the start of a corner (the

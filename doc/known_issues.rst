@@ -80,15 +80,13 @@ Checks not yet in CI
   but fixed for the run, loads zeros and drives software moves and calibration resets only, so the
   held-pair arithmetic and the pairs of automatic events are checked in simulation only. The landing
   proofs read tic_ctx and tic_trim without their own assertions, which read_slang refuses.
-- CI runs every small spur seed, large spur seeds 1, 2, 6, 10, 12, 15 and 20 of each mode and RMSE seed 1.
-  The other 26 large spur seeds, RMSE seeds 2 to 30 and the RMSE runs over 2^20 frames run only in
-  ``make regress`` (``dv/regress.list``).
+- CI runs every spur seed of both builds and RMSE seed 1. RMSE seeds 2 to 30 and the RMSE runs over
+  2^20 frames run only in ``make regress`` (``dv/regress.list``).
 - ``make pnr`` and ``make gls`` run outside CI. CI only checks that the layout report script rejects a
   report with a missing section (``make pnr-report-check``).
-- ``make unit`` runs only the random case of ``tic_msd_tb``. Its cases ``block_full``, ``window``,
-  ``window_full``, ``clip_full``, ``s4`` and ``s4_tone`` run only when named with ``+test=``.
-- ``EST_WINDOW`` values 11 to 13, 15 and 16 are not run at the top level (10 and 14 are, in
-  ``qual_bounds``), because a window of 2^16 slots makes every decision cost 65,536 frames.
+- ``EST_WINDOW`` values 12, 13, 15 and 16 are not run at the top level (10 and 14 are, in
+  ``qual_bounds``, and 11 in ``hazard_track_late``), because a window of 2^16 slots makes every decision
+  cost 65,536 frames.
 
 Weaknesses found by reasoning or by a probe
 ===========================================
@@ -96,7 +94,8 @@ Weaknesses found by reasoning or by a probe
 - A skew load inside an acquisition block is caught only when it falls between the last slot and the
   read point of the window that completes the pass, which then repeats. A load elsewhere in the block
   leaves a block measured partly before it, and that pass is solved. Skew loads are accepted only while
-  frozen, and the tracker removes the error left by the pass.
+  frozen, and the tracker removes the error left by the pass. In the same way the first tracking window
+  after a load holds up to about 48 slots from before it.
 - ``cal_experiment1`` traces 12 windows, so its independent loop check never reaches the late offset
   and gain loop runs (n of 15 and more). Those are checked by the scoreboard and by ``tic_offgain_tb``.
 - On a trim landing slot, the derivative taps of the landing frame reach the previous frame, taken

@@ -8,6 +8,9 @@ and moves the analog skew trims. The coefficients live in four commit banks, so 
 corrected with exactly one set, and analog skew trims land together with their digital compensation on
 the same frame.
 
+This is release 1.0. The ID register reads major version 1 and minor version 0 in its low byte (0x10,
+`doc/interface.rst`, Registers), and `sw/tic_regs.h` gives the same fields.
+
 ```
                  +-----------+   +------------+   +-------------+   +---------+
  in_sample_i --->| tic_ingest|-->| tic_offgain|-->| tic_fdcorr  |-->| tic_out |---> m_axis_*
@@ -80,6 +83,8 @@ The blind-calibration targets are not all met yet: see Measured results and `doc
   decides every expected value of the tests.
 - `doc/estimator.rst`: estimator figures and the chosen MSD bank and tracker structure.
 - `doc/design_review.rst`: review findings, fixes and the tests that cover them.
+- `doc/integration.rst`: clock and reset, frame-sync and trim-port timing, the port timing that the SDC
+  assumes, the memories, bring-up and snapshot reads, for the team that integrates the block.
 - `doc/known_issues.rst`: one line per open issue, failing test or missed target.
 - `sw/tic_regs.h`: register header for software.
 
@@ -90,11 +95,11 @@ The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `l
 `.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
 `make ci`.
 
-CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of the small build and seeds 1, 2, 6, 10,
-12, 15 and 20 of the large build in each mode, and the few seeds listed of the other calibration tests. `make regress` runs
-the calibration runs of `dv/tests.list` together with `dv/regress.list`, which holds the other 13 large spur seeds per mode,
-the RMSE seeds 2 to 6 (2 to 30 at K = 32) and the RMSE runs over 2^20 frames. It prints every SUMMARY line and a table of the runs that failed or are known, and fails on a failed
-run that is not marked known. It is not part of CI.
+CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of both builds in each mode, and the few
+seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with
+`dv/regress.list`, which holds the RMSE seeds 2 to 6 (2 to 30 at K = 32) and the RMSE runs over 2^20 frames. It prints
+every SUMMARY line and a table of the runs that failed or are known, and fails on a failed run that is not marked known.
+It is not part of CI.
 
 | Target | What it does |
 |---|---|
