@@ -512,6 +512,182 @@ class tic_test_hazard_track_late extends tic_hazard_test;
   endtask
 endclass
 
+// 4. EPOCH ALIASING
+// Calibration resets back to back from the read point of a window whose loops ran up to its last
+// write-back, at S = 1 so that each reset lands before the next request. Every write-back is stale
+// and must be dropped, and the working set stays cleared. The start of the resets steps from round
+// to round, so that the count meets the write-backs at different phases.
+class tic_test_hazard_epoch extends tic_hazard_test;
+  localparam longint AliasPeriod = 16;  // period of a 4-bit epoch
+  localparam int Rounds = 8;
+
+  longint epoch_seen[longint];
+  longint total_advances;
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new("hazard_epoch", vif, seed);
+    watchdog_cycles = 2000000;
+    total_advances  = 0;
+  endfunction
+
+  // Epoch after every slot up to slot last, as the model holds it after that slot's edge
+  task watch_epoch(longint last);
+    longint stop = slot_edge(last);
+    epoch_seen.delete();
+    while (sb.last_edge < stop) begin
+      @(negedge vif.clk);
+      epoch_seen[sb.last_edge-sb.model.slot0_edge] = sb.model.epoch;
+    end
+  endtask
+
+  // Read point of the next window on which group 0's loops ran, and the tracker too if asked
+  task next_read_point(bit with_tracker, output tic_window w);
+    w = null;
+    for (int i = 0; i < 300 && w == null; i++) begin
+      longint last;
+      model_sync();
+      last = sb.model.window.last;
+      wait_slot(last + DECIDE_EDGE);
+      model_sync();
+      if (sb.model.last_decision == null || sb.model.last_decision.last != last) continue;
+      if (!sb.model.last_decision.loops_ran[0]) continue;
+      if (with_tracker && !sb.model.last_decision.tracker_ran[0]) continue;
+      if (sb.model.cal_pending || sb.model.apply_pending || sb.model.switch_pending) continue;
+      w = sb.model.last_decision;
+    end
+    check(w != null, $sformatf("loops%s run on a window", with_tracker ? " and tracker" : ""));
+  endtask
+
+  // Each request goes out once the previous reset is taken
+  task reset_burst(longint stop, output int resets);
+    resets = 0;
+    forever begin
+      model_sync();
+      if (slot_now() + 4 > stop) break;
+      if (sb.model.cal_pending) begin
+        @(vif.drv_cb);
+        continue;
+      end
+      wr(ADDR_CTRL, 32'h2);
+      resets++;
+    end
+  endtask
+
+  task check_cleared(string tag);
+    bit [31:0] data;
+    int m = sb.model.mode;
+    int bases[4] = '{BASE_OFFSET, BASE_GAIN, BASE_SKEW, BASE_ESQ};
+    string names[4] = '{"OFFSET", "GAIN", "SKEW", "ESQ"};
+    freeze(1);
+    for (int l = 0; l < LANES; l++)
+      foreach (bases[f]) begin
+        int want;
+        rd(bases[f] + 4 * l, data);
+        case (f)
+          0: want = sb.model.work[m].offset[l];
+          1: want = sb.model.work[m].gain[l];
+          2: want = sb.model.work[m].skew[l];
+          default: want = sb.model.work[m].esq[l];
+        endcase
+        check(want == 0 && int'(data) == want, $sformatf(
+              "%s: %s[%0d] reads %0d, the model holds %0d of the cleared set",
+              tag,
+              names[f],
+              l,
+              int'(data),
+              want
+              ));
+      end
+    freeze(0);
+  endtask
+
+  task round(int delay, bit with_tracker);
+    tic_window w;
+    write_back_t writes[$];
+    longint last_write;
+    longint advances;
+    int resets;
+    int dropped_before;
+    int m = sb.model.mode;
+    string tag = $sformatf("mode %0d, start E + %0d", m, DECIDE_EDGE + longint'(delay));
+
+    // window and its write-backs
+    if (with_tracker) begin
+      for (int i = 0; i < 300 && sb.model.seq[m][0].state != SEQ_TRACK; i++) wait_decisions(1);
+      check(sb.model.seq[m][0].state == SEQ_TRACK, $sformatf("%s: group 0 reaches TRACK", tag));
+    end
+    next_read_point(with_tracker, w);
+    if (w == null) return;
+    foreach (sb.model.write_backs[i])
+      if (sb.model.write_backs[i].epoch == w.read_epoch &&
+          sb.model.write_backs[i].edge_count > w.last + DECIDE_EDGE &&
+          sb.model.write_backs[i].edge_count < w.last + EVENT_EDGE)
+        writes.push_back(sb.model.write_backs[i]);
+    check(writes.size() > 0, $sformatf("%s: window %0d has write-backs", tag, w.last));
+    if (writes.size() == 0) return;
+    last_write = writes[0].edge_count;
+    foreach (writes[i]) if (writes[i].edge_count > last_write) last_write = writes[i].edge_count;
+    dropped_before = sb.model.dropped_writes;
+
+    // resets across the schedule
+    fork
+      watch_epoch(w.last + EVENT_EDGE);
+    join_none
+    wait_slots(delay);
+    reset_burst(last_write, resets);
+    wait_slot(w.last + EVENT_EDGE + 2);
+    model_sync();
+
+    advances = epoch_seen.exists(last_write - 1) ? epoch_seen[last_write-1] - w.read_epoch : 0;
+    total_advances += advances;
+    note($sformatf(
+         "%s: window %0d, %0d calibration resets, %0d epoch advances before the last of %0d write-backs at E + %0d",
+         tag,
+         w.last,
+         resets,
+         advances,
+         writes.size(),
+         last_write - w.last
+         ));
+    check(advances >= AliasPeriod, $sformatf(
+          "%s: %0d epoch advances before the last write-back, at least 16 needed", tag, advances));
+    check(sb.model.dropped_writes - dropped_before == writes.size(), $sformatf(
+          "%s: the model drops all %0d write-backs of the window (%0d)",
+          tag,
+          writes.size(),
+          sb.model.dropped_writes - dropped_before
+          ));
+
+    // cleared working set
+    for (int i = 0; i < 400 && (sb.model.cal_pending || sb.model.event_busy); i++) begin
+      @(vif.drv_cb);
+      model_sync();
+    end
+    check_cleared(tag);
+  endtask
+
+  virtual task body();
+    env.fe.randomize_mismatch(0.02, 0.02, 16.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    hw_reset();
+    set_settle(1);
+    wr(ADDR_EST_WINDOW, 8);
+    wr(ADDR_ACQ_SETTLED, 2);
+    wr(ADDR_ACQ_PASSES, 1);
+    est_ref_write(0);
+
+    for (int mode = 0; mode < 2; mode++) begin
+      if (mode != 0) switch_mode_now(1);
+      for (int i = 0; i < Rounds; i++) round(2 * i, 0);
+      round(rng.range(0, 2 * Rounds - 1), 1);
+    end
+    read_plane_status();
+    note($sformatf("%0d epoch advances before the last write-backs in all", total_advances));
+  endtask
+endclass
+
 // FACTORY
 function automatic tic_test hazards_test_for(string name, virtual tic_tb_if vif,
                                              longint unsigned seed);
@@ -526,6 +702,10 @@ function automatic tic_test hazards_test_for(string name, virtual tic_tb_if vif,
     end
     "hazard_track_late": begin
       tic_test_hazard_track_late t = new(vif, seed);
+      return t;
+    end
+    "hazard_epoch": begin
+      tic_test_hazard_epoch t = new(vif, seed);
       return t;
     end
     default: return null;
