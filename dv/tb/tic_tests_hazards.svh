@@ -286,7 +286,6 @@ class tic_test_hazard_generation extends tic_hazard_test;
     if (last < 0) return;
     wr(ADDR_ERR, 32'h3F);
     flags.clear();
-    read_lanes(BASE_ACQ_EST, estimate_before);
     check_loop_count(tag, count_before);
     wait_slot(last + 1);
     reference_burst(tag);
@@ -294,6 +293,9 @@ class tic_test_hazard_generation extends tic_hazard_test;
           "%s: burst ends before the read point", tag));
     wait_slot(last + DECIDE_EDGE + 2);
     model_sync();
+    // The previous window's event sets ACQ_EST as late as edge E + CAL_EVENT of that window, which in
+    // the large build is the last slot of this one, so the estimates are taken after the read point.
+    read_lanes(BASE_ACQ_EST, estimate_before);
     check(sb.model.last_decision.last == last && sb.model.last_decision.passed[0] &&
               !sb.model.last_decision.solved[0] && !sb.model.last_decision.loops_ran[0] &&
               sb.model.seq[m][0].phase == PHASE_CLEAR, $sformatf(
