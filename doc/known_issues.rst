@@ -10,17 +10,17 @@ Targets missed
 ==============
 
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0045 Ts at K = 8, 0.0056 Ts at
-  K = 16 and 0.0109 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.13,
-  1.10 and 1.49 times the tracker theory. The floor of the reset estimator is already 0.0030 to
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0044 Ts at K = 8, 0.0055 Ts at
+  K = 16 and 0.0102 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.11,
+  1.08 and 1.40 times the tracker theory. The floor of the reset estimator is already 0.0030 to
   0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32 one spatial mode pair holds 61% of
   the tracker's error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of
-  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0079 Ts, 1.08
-  times the theory (``make regress``), and every mode pair agrees with the theory within 14% except the
+  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0083 Ts, 1.14
+  times the theory (``make regress``). Before the tracker's late runs every mode pair agrees with the theory within 14% except the
   slowest, which is 11% above it (doc/estimator.rst, Slowest modes at K = 32). With TRACK_FLOOR 12
   every K holds 0.002 Ts after 2^20 frames.
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
-  0.0077 Ts at K = 16 and 0.0117 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
+  0.0077 Ts at K = 16 and 0.0111 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
   sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning
   waits for the tracker gain floor (about 5 x 10^5 frames). No rule on the block's estimates does better within 2^17 frames
   at every K and moves every step toward its true step. The only estimate away from the final codes is
@@ -29,8 +29,9 @@ Targets missed
   their true step (doc/estimator.rst, Step information within 2^17 frames).
 - A slow skew ramp at the reset TRACK_FLOOR of 12 is not followed (0.0019 Ts of a 0.002 Ts ramp over
   2^16 frames left, ``track_drift_single`` 5). The reset value follows about 0.00012 Ts per 2^16 frames
-  with a lag of 0.001 Ts. TRACK_FLOOR 7 follows the ramp in all five drift runs of both builds (lag
-  0.00052 to 0.00059 Ts), but it misses -70 dBc in ``cal_spurs_dual`` small seeds 10 and 20 (-65.3 and
+  with a lag of 0.001 Ts. The drift runs at TRACK_FLOOR 6 follow the ramp in both builds (worst
+  0.00025 to 0.00034 Ts) and TRACK_FLOOR 7 leaves 0.00059 Ts (``make test``). Measured before the
+  tracker's late runs, TRACK_FLOOR 7 misses -70 dBc in ``cal_spurs_dual`` small seeds 10 and 20 (-65.3 and
   -65.8 dBc) and raises the RMSE residual by 39% to 162%. TRACK_FLOOR 9 leaves 0.0013 to 0.0016 Ts of
   the ramp and a residual of 0.0025 Ts after 2^20 frames, so the reset value stays at 12
   (doc/estimator.rst, Gain floor and drift).

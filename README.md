@@ -134,20 +134,20 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Output frames checked bit for bit across coefficient loads, commits, trim moves, mode switches, calibration resets and offset and gain loop write-backs | no invalid frame, no frame mixing two sets | 0 mismatches in the passing runs | `make test` |
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
-| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -76.7 dBc (small, single, seed 10), -72.0 dBc (small, dual, seed 20), -81.5 dBc (large, single, seed 19), -80.3 dBc (large, dual, seed 4) | the spur lines of `make regress` (54 of the runs also in `make test`; cal_spurs_single, cal_spurs_dual), run with `scripts/run_tests.sh` |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0045 (K = 8), 0.0056 (K = 16), 0.0109 Ts (K = 32), 1.10 to 1.49 times the tracker theory, 0.0079 Ts at K = 32 over seeds 7 to 30 (1.08 times), because one spatial mode pair holds 61% of the error at K = 32; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0117 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
-| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 327,680 and 573,440 frames (K = 4, two groups), 475,136 (K = 8), 933,888 and 507,904 (K = 16) and 884,736 frames (K = 32); the block's own estimate does not hold it within 2^20 frames at any K (0.0040 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
-| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -76.4 to -83.3 dBc in every case, and -82.3 to -84.9 dBc on the 8192 points that follow | `make test` (cal_switch_back, cal_midway) |
-| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -82.7 to -86.1 dBc, small dual-input -70.2 to -85.0 dBc (clipping corner worst), large single-input -81.3 to -83.6 dBc, large dual-input -80.3 to -82.9 dBc; the largest sampling error left after a corner 0.00007 to 0.00037 Ts | `make test` (cal_corners_single, cal_corners_dual) |
-| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.40 to 0.61 of the nominal error after three events); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps, and within 2^17 frames on Gaussian input no rule on the block's estimates moves every step toward its true step (doc/estimator.rst, Step information within 2^17 frames) | `make test` (track_learn_single, track_learn_dual), `dv/python/tic_learn_bound.py` on `make rmse-long RMSE_ARGS="+BUDGET +LEARN_LOG"` |
-| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | lag 0.00052 to 0.00059 Ts at TRACK_FLOOR 7 in all five drift runs of both builds, spurs after the ramp -81.0 to -83.9 dBc; 0.00128 to 0.00160 Ts left at 9 and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); TRACK_FLOOR 7 misses -70 dBc in two of the 80 spur runs, so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
+| Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -76.7 dBc (small, single, seed 10), -72.0 dBc (small, dual, seed 20), -81.5 dBc (large, single, seed 19), -80.3 dBc (large, dual, seed 4) | `make test` and `make regress` (cal_spurs_single, cal_spurs_dual, all 80 runs in both) |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0044 (K = 8), 0.0055 (K = 16), 0.0102 Ts (K = 32), 1.08 to 1.40 times the tracker theory, 0.0083 Ts at K = 32 over seeds 7 to 30 (1.14 times), because one spatial mode pair holds most of the error at K = 32; the block's own estimate 0.0092, 0.0073, 0.0077 and 0.0111 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
+| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 311,296 and 573,440 frames (K = 4, two groups), 475,136 (K = 8), 688,128 and 507,904 (K = 16) and 704,512 frames (K = 32); the block's own estimate does not hold it within 2^20 frames at any K (0.0042 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
+| Spurs within 1,024 frames of switching back to a mode | -70 dBc | -77.2 to -83.9 dBc in every case | `make test` (cal_switch_back, cal_midway) |
+| Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -82.6 to -86.0 dBc, small dual-input -70.3 to -85.0 dBc (clipping corner worst), large single-input -81.3 to -83.6 dBc, large dual-input -80.3 to -83.0 dBc | `make test` (cal_corners_single, cal_corners_dual) |
+| Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.28 to 0.75 of the nominal error after three events, 71 channels); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps, and within 2^17 frames on Gaussian input no rule on the block's estimates moves every step toward its true step (doc/estimator.rst, Step information within 2^17 frames) | `make test` (track_learn_single, track_learn_dual), `dv/python/tic_learn_bound.py` on `make rmse-long RMSE_ARGS="+BUDGET +LEARN_LOG"` |
+| Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | worst error during the ramp 0.00025 to 0.00034 Ts at the TRACK_FLOOR of 6 that the drift runs set, in every drift run of both builds, 0.00059 Ts at 7, and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); lower floors miss -70 dBc in spur runs (doc/estimator.rst, Gain floor and drift), so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +396.3 ps, large +223.3 ps (both tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +109.3 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
 | Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | met by every layout that finished (tic_ingest, tic_fdcorr, parts of tic_offgain and tic_msd, table under Layout); tic_og_est, tic_ctx and tic_csr did not route or stopped in clock tree synthesis, and the other units are not laid out yet (known issue) | `make pnr PNR_UNITS=<layout>` |
 | Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers) matches the reference model's expected outputs with 0 mismatches; Icarus took 87 s and 7.6 GB to build and 473 s and 3.0 GB to run | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
-| RTL line and branch coverage | 90% | 99.4% of lines, 98.6% of branches, every testbench cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, about 1 minute; the pair proof `make formal FORMAL_PROOFS=tic_land_pair`, 7 to 14 minutes, outside CI (known issue) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
@@ -155,18 +155,19 @@ reset estimator and the tracker theory that of the reset tracker (`make theory`)
 own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the last two columns the
 2^20-frame runs of seed 1 (`make regress`).
 
-The figures of the skew RMSE rows, this table, the switch-back spurs, the learned trim step, the skew
-drift and the lowest-floor setting were measured on the RTL before the tracker ran one window late
-from gain shift 8 on, the one change since that moves a calibration figure, and have not been measured
-again. The runs of `make test` among them still check their targets on the present RTL. The corner and
-spur rows were measured on the present RTL.
+`make regress` ran on the release RTL before the control fixes of its final read (a calibration reset
+behind a landing, the widths of the generation and the epoch, the fold of held pairs on a switch, and a
+stale window that completes a pass). None of them changes a calibration run: every run of `make regress`
+that CI also runs, the 80 spur runs, the corner, switch-back, drift and RMSE seed 1 runs, gave the same
+SUMMARY lines on the release RTL. The lowest-floor row was measured on the RTL before the tracker ran
+one window late from gain shift 8 on, and was not measured again.
 
 | K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
 |---|---:|---:|---:|---:|---|---|
-| 4 | 0.0030 | 0.0038 | 0.0045 | 0.0092 | 327,680 and 573,440 | not within 2^20 |
-| 8 | 0.0032 | 0.0040 | 0.0045 | 0.0073 | 475,136 | not within 2^20 |
-| 16 | 0.0041 | 0.0051 | 0.0056 | 0.0077 | 933,888 and 507,904 | not within 2^20 |
-| 32 | 0.0058 | 0.0073 | 0.0109 (0.0079 over seeds 7 to 30) | 0.0117 (0.0104) | 884,736 | not within 2^20 |
+| 4 | 0.0030 | 0.0038 | 0.0045 | 0.0092 | 311,296 and 573,440 | not within 2^20 |
+| 8 | 0.0032 | 0.0040 | 0.0044 | 0.0073 | 475,136 | not within 2^20 |
+| 16 | 0.0041 | 0.0051 | 0.0055 | 0.0077 | 688,128 and 507,904 | not within 2^20 |
+| 32 | 0.0058 | 0.0073 | 0.0102 (0.0083 over seeds 7 to 30) | 0.0111 (0.0108) | 704,512 | not within 2^20 |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. Both builds are timed whole before placement, from their unit netlists. Of the layout,
