@@ -75,8 +75,8 @@ Checks not yet in CI
 ====================
 
 - The proof of the landed pair values (``make formal FORMAL_PROOFS=tic_land_pair``, abc pdr,
-  unbounded, small build, S = 1 to 5) passes, but it took 7 to 14 minutes on a shared machine (404 to
-  619 s of processor time), so it runs outside CI. In CI these values rest on random simulation of the
+  unbounded, small build, S = 1 to 5) passes on the release RTL, but it took 7 to 37 minutes on a shared
+  machine (404 to 800 s of processor time), so it runs outside CI. In CI these values rest on random simulation of the
   proof tops with real loads and held pairs (about 3,200 per seed). The proof lands one held pair, free
   but fixed for the run, loads zeros and drives software moves and calibration resets only, so the
   held-pair arithmetic and the pairs of automatic events are checked in simulation only. The landing

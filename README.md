@@ -108,7 +108,7 @@ It is not part of CI.
 | `test` | The quick NumPy theory check, then one Verilator testbench per build running every line of `dv/tests.list` against the bit-exact reference model, and one calibration run on a testbench built with the RAM and register file macro models. A run passes only with exit status 0, no error line and a final `TEST PASSED`. Lines marked `known` are reported without failing the target. Each run's log and output folder in `build/test/` are named by its whole line, plusargs included, and a list in which two lines would share a name is refused before anything runs. |
 | `unit` | The unit testbenches of `dv/tb/unit` (MSD bank, qualification, offset and gain loops, divider, square root, solver, tracker, trim, registers, capture) on the small build and one seed. `UNIT_SIZES="small large"` and `UNIT_SEEDS` widen the run. |
 | `coverage` | Builds both testbenches with line and branch coverage, runs a fixed subset of `dv/tests.list` (in `scripts/coverage.py`), merges the data and fails below 90% of the RTL's lines or branches or on a testbench cover point never hit. Arms that cannot be reached are marked `coverage_off` in the source with their reason. |
-| `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction), of the ring with `tic_ctx` and `tic_trim` (bounded, depth 24) and of the trim landing schedule on the same units (abc pdr, unbounded), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The proof of the landed pair values (abc pdr, unbounded, small build, S = 1 to 5, any watched channel) lands one held pair fixed for the run with loads tied to zero and drives software moves and calibration resets only, so it leaves out the held-pair arithmetic and automatic events. It takes 7 to 14 minutes, so it runs only with `FORMAL_PROOFS=tic_land_pair`. |
+| `formal` | SymbiYosys proofs of the commit ring on `tic_ctx_ring` alone (k-induction), of the ring with `tic_ctx` and `tic_trim` (bounded, depth 24) and of the trim landing schedule on the same units (abc pdr, unbounded), then the proof tops under random traffic in Verilator so that every proof property also runs as a concurrent assertion. The proof of the landed pair values (abc pdr, unbounded, small build, S = 1 to 5, any watched channel) lands one held pair fixed for the run with loads tied to zero and drives software moves and calibration resets only, so it leaves out the held-pair arithmetic and automatic events. It takes 7 to 37 minutes on a shared machine (404 to 800 s of processor time), so it runs only with `FORMAL_PROOFS=tic_land_pair`. |
 | `theory` | The full NumPy model run (about 4 minutes on 8 cores, and about 100 s more on one core for the register search of `--best`). |
 | `mutants` | Applies each row of `dv/mutants.tsv`, a table of deliberate one-line bugs, to a copy of the repository and runs its test. It fails on a survivor that is not waived in `dv/mutants_waived.tsv`. |
 | `fir` | Regenerates `rtl/tic_fir_pkg.sv` from `scripts/gen_fir.py`. |
@@ -148,7 +148,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers) matches the reference model's expected outputs with 0 mismatches; Icarus took 87 s and 7.6 GB to build and 473 s and 3.0 GB to run | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
 | RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
-| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, about 1 minute; the pair proof `make formal FORMAL_PROOFS=tic_land_pair`, 7 to 14 minutes, outside CI (known issue) |
+| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, about 1 minute; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
 reset estimator and the tracker theory that of the reset tracker (`make theory`), the residual and the
