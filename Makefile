@@ -433,13 +433,21 @@ PNR_BLACKBOXES_tic_msd = tic_msd_est tic_msd_sums
 PNR_BLACKBOXES_tic_track = tic_track_error tic_track_ring
 PNR_BLACKBOXES_tic_calseq = tic_solve tic_track
 TIC_DIE_SIZE_tic_out ?= 140
+
+# Units with thousands of pins place them on M4 to M7 at 0.1 um of edge each, which halves the die
+# that 0.2 um on M4 and M5 would need. Each layer still holds one pin per 0.2 um, and the die is
+# what sets the memory of detailed routing (out of memory at 12.1 GB on a 180 um die).
+PNR_WIDE_PINS = tic_csr tic_offgain
+PNR_PIN_ARGS = $(if $(filter $(TOP),$(PNR_WIDE_PINS)),IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
+	TIC_PIN_PITCH=0.1)
 PNR_DIR = $(BUILD)/pnr/$*/$(TOP)
 PNR_BLACKBOXES = $(PNR_BLACKBOXES_$(TOP))
 PNR_GLUE = $(PNR_DIR)/glue
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
 	-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(JOBS) \
 	WORK_HOME=$(abspath $(PNR_DIR)) TIC_ROOT=$(CURDIR) TIC_FILELIST=$(CURDIR)/$(RTL_F_$*) \
-	TIC_TOP=$(TOP) TIC_NAME=$(TOP)_$* TIC_DIE_SIZE=$(or $(TIC_DIE_SIZE),$(TIC_DIE_SIZE_$(TOP)))
+	TIC_TOP=$(TOP) TIC_NAME=$(TOP)_$* TIC_DIE_SIZE=$(or $(TIC_DIE_SIZE),$(TIC_DIE_SIZE_$(TOP))) \
+	$(PNR_PIN_ARGS)
 
 pnr:
 	@failed=""; \
