@@ -278,10 +278,12 @@ when any of the following holds, and both group bits carry the same flag:
 - slot n-1 or slot n+1 is invalid, because the derivative taps reach into it,
 - slot n-1 or slot n+1 runs a different mode from slot n,
 - slot n is *unsettled*: it lies between a code strobe that changes the sampling instants of its mode
-  and the landing of those codes (mode switch, hardware reset and calibration reset, see Trim).
+  and the landing of those codes (mode switch, hardware reset and calibration reset, see Trim), or
+  it lies in the run that a calibration reset leaves after cancelling a trim event whose strobe has
+  gone out (see Trim events).
 
-A trim event of the calibration (or a software trim move) does not flag frames, because its landing
-is compensated on exactly the landing frame.
+Apart from that run, a trim event of the calibration (or a software trim move) does not flag frames,
+because its landing is compensated on exactly the landing frame.
 
 Coefficient sets
 ================
@@ -427,7 +429,8 @@ Strobe and landing
 When codes change, ``trim_code_o`` takes the new values and ``trim_update_o`` is high for the one cycle
 after edge n, where n is the *strobe slot*. The converter takes the frames of slots n + 1 + S and later
 with the new codes, where S is the settling latency in ``TRIM_CTRL.SETTLE`` (1 to 5, reset 4). Slot
-n + 1 + S is the *landing slot*.
+n + 1 + S is the *landing slot*. Each strobe uses S as it stands at its strobe slot, so a write of
+``TRIM_CTRL.SETTLE`` changes only the landings of later strobes.
 
 S is bounded at 5 so that a mode switch flags at most 8 frames: the last old-mode slot, the switch slot,
 and the S + 1 slots up to and including the landing.
@@ -466,6 +469,11 @@ and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
   made, even when the calibration reset is taken on the event's own landing slot, its held pairs are
   never folded into a context, and ``ERR.MOVE_REFUSED`` is not set. A software move accepted while a
   calibration reset waits to be taken is cancelled the same way.
+- The converter still takes the codes of a cancelled software move or automatic event whose strobe
+  has gone out, from the event's landing slot L on, with no compensation. A sync commit or fewer
+  than two free banks can hold the calibration reset back past L. When it is taken on a slot n
+  later than L, slots L to n - 1 are unsettled and flagged like the reset's own slots. A calibration
+  reset taken on or before L needs no such run, because its own unsettled slots cover L.
 
 Automatic events from the estimators (threshold crossings and acquisition handoff) use the same
 mechanism. The reference channel's code never moves.
@@ -497,6 +505,11 @@ A switch into a mode whose map is not a permutation, or a request while another 
 refused with ``ERR.SWITCH_REFUSED``. A switch to the running mode is allowed. It re-applies the mode's lane
 map and strobes its codes.
 
+The switch slot f is seen by register writes from edge f + 1 on. A ``TRIM_STEP`` write that completes
+at edge f therefore goes to the outgoing mode's context, and a software move accepted at edge f is
+cancelled by the switch before its strobe (``ERR.MOVE_REFUSED``). A move accepted at the edge of the
+slot where a calibration reset is taken is cancelled the same way, without the error bit.
+
 Freeze and calibration reset
 ----------------------------
 
@@ -510,10 +523,12 @@ mode's working set is cleared to zero, its learned steps return to 2097, its cod
 strobed (strobe slot n), its offset and gain loop counts and fractions are cleared, and the
 estimators' live and committed state is cleared and marked invalid. A
 landing commit of the cleared set is tagged on slot n + 1 + S. Slots n to n + 1 + S are unsettled and
-flagged, so no unflagged frame combines reset codes with old coefficients. From the slot it is taken
-until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``, no deferrable
-commit, software moves refused). An apply still pending on slot n is dropped and ``ERR.APPLY_REFUSED``
-is set, so the landing commits the cleared set. The sample path keeps running throughout.
+flagged, so no unflagged frame combines reset codes with old coefficients. Slots before n are flagged
+as well when the reset has cancelled a trim event after its strobe (see Trim events). From the slot
+it is taken until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``,
+no deferrable commit, software moves refused). An apply still pending on slot n is dropped and
+``ERR.APPLY_REFUSED`` is set, so the landing commits the cleared set. The sample path keeps running
+throughout.
 
 Calibration plane
 =================
@@ -530,7 +545,7 @@ number. When a value "is set at edge X", a read that completes at edge X + 1 or 
 Generation and restart
 ----------------------
 
-The block keeps a 3-bit generation counter. It advances on the slot of a mode switch, on the slot where
+The block keeps a 9-bit generation counter. It advances on the slot of a mode switch, on the slot where
 a calibration reset is taken, on the slot of an apply that includes SKEW, and on slot k + 1 after a write
 of ``EST_CTRL`` that changes EST_REF completes at edge k. Every slot carries the generation it was
 taken with. A slot that is the switch slot of a mode switch, or the slot where a calibration reset is
@@ -543,6 +558,10 @@ not the present one at its request. For a request at edge k that is the generati
 a skew apply taken on slot k - 1, or an ``EST_CTRL`` write that changes EST_REF and completes at edge
 k - 2, refuses it. Together with the epoch of the write port, this is how a mode
 switch, a calibration reset, a skew load or a reference change cancels work already in flight.
+
+The counter advances at most once per slot, and both of these compares come at most 160 + 3M slots
+after the last slot of the window (256 in the large build). That is fewer than the 512 counts of the
+counter, so a compare never meets a count that has wrapped back to the window's generation.
 
 Windows
 -------
@@ -975,8 +994,9 @@ the mode taken on slot n clears the fractions at edge n + 1, after a fraction ke
 Once s of a group is at least 8, the tracker of the group runs one window late. Each run still finds
 y(m) of its own window, with that window's weights, and keeps it. The update above then uses the y(m)
 kept by the group's previous run instead, and only if that run was late too, found y(m) (SP and SC_1
-not zero) and no generation change came between the two read points. Otherwise the group's working
-set and fractions are left as they are and no skew write-back is made for it. Everything after y(m)
+not zero) and no generation advance came between the two read points, even one that brings the count
+back. Otherwise the group's working set and fractions are left as they are and no skew write-back is
+made for it. Everything after y(m)
 (filter, s, leakage, d and frac) is taken at the run's own read point, and n, the settled flag, step
 learning and the tracking event follow every run, whether it takes a window or not. A window is
 taken only when the next window of its group qualifies and the tracker runs on it, and
@@ -1110,7 +1130,9 @@ Control and status
      - ``STATUS``
      - RO
      - [0] MODE running. [1] SWITCH_PENDING. [2] APPLY_PENDING. [3] FREEZE_ACK. [4] TRIM_BUSY.
-       [6:5] BANK (``cur``). [10:8] FREE_BANKS (free(n) of the present slot).
+       [6:5] BANK (``cur``). [10:8] FREE_BANKS (free(n) of the present slot). The pending bits are
+       set from a request's acceptance to its commit, for an immediate request and for one armed for
+       frame sync alike.
    * - 0x000C
      - ``MODE``
      - RW
@@ -1390,8 +1412,9 @@ estimators run on.
 Reset
 =====
 
-There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets every flop of the block at
-once, asynchronously. Release is synchronized through two flops: let r be the first rising edge at which
+There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets every control flop and every
+output register of the block at once, asynchronously. Sample and arithmetic pipeline registers and
+the RAM contents are not reset, and they reach no port or control decision before they are written. Release is synchronized through two flops: let r be the first rising edge at which
 ``rst_ni`` is sampled high; the block's logic leaves reset after edge r + 1, and slot 0 is sampled at edge
 r + 2. Slots before slot 0 are not taken and give TVALID low. They count as invalid slots with zero samples,
 so the derivative taps of slot 0 see zeros in frame -1 and slot 0 is flagged.

@@ -85,7 +85,9 @@ package tic_pkg;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BANK_HOLD = 12;  // frames until a replaced bank is free
   localparam int unsigned SYNC_GAP = BANK_HOLD;  // minimum distance between applied syncs
-  localparam int unsigned EPOCH_W = 4;
+  // The epoch advances at most once per cycle, and a write-back compares the epoch read at edge
+  // E + CAL_DECIDE with the present one up to edge E + CAL_EVENT, which 2^EPOCH_W must exceed.
+  localparam int unsigned EPOCH_W = 9;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
@@ -98,7 +100,11 @@ package tic_pkg;
   } commit_src_e;
 
   // GENERATION
-  localparam int unsigned GEN_W = 3;
+  // The count advances at most once per slot. The longest compare of a stamped generation with the
+  // present one, from a window's last slot E to its event request at edge E + CAL_EVENT, spans fewer
+  // than 2^GEN_W slots, so it never meets a count that has wrapped. The tracker's late run spans two
+  // windows and watches every change instead.
+  localparam int unsigned GEN_W = 9;
 
   typedef logic [GEN_W-1:0] gen_t;
 
