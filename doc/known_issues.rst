@@ -39,24 +39,25 @@ Targets missed
   -70 dBc near 0.24 fs (worst -63.6 dBc, ``static_accuracy``). With the analog trims taking the coarse
   skew (``static_trimmed``) the worst spur is -77.7 dBc, and TRIM_THRESHOLD (0.003 Ts) keeps d inside
   that range in tracking.
-- Layout (``make pnr``, small build): not every part of the small build is in a layout that meets.
-  The layouts that finished all meet (README, Layout). tic_ctx (4,740 pins) did not route in two
-  attempts: on a 125 um die detailed routing still had 7,873 violations in its second pass at
-  10.6 GB, and on a 180 um die it ran out of memory at 12.1 GB in its first pass. Detailed-routing
-  memory grows with the die (2.4 GB at 44 um, 7.2 GB at 124 um), and the pins set the die.
-- Layout: tic_csr (5,778 pins, 145 um die) stopped in clock tree synthesis when hold repair reached
-  the resizer's buffer limit (6,026 buffers). The 2,174 endpoints, worst -59.8 ps before repair, are
-  snapshot registers fed straight from input ports with a minimum input delay of 0. One attempt.
+- Layout (``make pnr``, small build): not every part of the small build is in a layout that meets,
+  and only tic_out, tic_solve, tic_fd_lane and tic_offgain_lane were laid out on the release RTL.
+  Every layout that finished meets (README, Layout). tic_trim, tic_ingest, tic_fd_fir, tic_fdcorr's
+  own logic, tic_og_win, tic_og_loop and tic_msd_lane met on earlier RTL and need a layout of the
+  release RTL.
+- Layout: tic_csr (5,778 pins, pins on M4 to M7, 145 um die) did not route in two attempts. The
+  second ended its first detailed-routing pass with 8,742 violations at 12.9 GB and was stopped past
+  13 GB in the second. Its clock tree needed 5,367 hold buffers (worst -59.2 ps before repair) at
+  snapshot registers fed straight from input ports, because the tree's skew (182 to 371 ps at WC)
+  is larger than the port delays counted from one register's clock pin allow.
+- Layout: tic_ctx (4,740 pins) did not route in two attempts on earlier RTL and SDC: 7,873 violations
+  in the second pass on a 125 um die at 10.6 GB, and out of memory at 12.1 GB on a 180 um die.
+  Detailed-routing memory grows with the die (2.4 GB at 44 um, 9.5 GB at 99 um, 12.9 GB at 145 um).
 - Layout: tic_og_est (45,347 cells, 121 um die) had 15,829 router violations after its first
   detailed-routing pass at 12.4 GB and was stopped to free the machine. One attempt.
-- Layout: not laid out yet: tic_trim, tic_qual, the own logic of tic_offgain (3,947 pins), tic_msd_est,
-  tic_msd_sums and tic_msd's own logic, tic_solve, tic_track_error, tic_track_ring, tic_track and
-  tic_calseq's own logic, and tic_out on the present RTL and SDC (it met on older RTL and the older
-  SDC). tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells) pass 40,000 cells and have no
-  lane parameter for a reduced size.
-- Layout: the fd_fir, fd_lane, fdcorr, offgain_lane and og_win layouts were made before the port
-  delays of ``syn/constraints.sdc`` were taken from a register's clock pin, and fd_fir from the RTL
-  before its lint sink became a width cast (proved equivalent by Yosys).
+- Layout: not laid out: tic_qual (35,441 cells) and tic_track_ring (33,008 cells), about two hours
+  each alone on this machine, tic_msd_est, the own logic of tic_offgain, tic_msd, tic_track and
+  tic_calseq, and tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells), which pass 40,000
+  cells and have no lane parameter for a reduced size.
 - Layout: a one-off OpenSTA analysis of the unit syntheses, which the repository does not hold, found
   451 port bits at the cuts inside units with more than 470 ps of logic on both sides, most of them
   window inputs of tic_fd_fir behind the frame select of tic_fdcorr (up to 770 ps before the cut and

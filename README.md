@@ -144,9 +144,9 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +396.3 ps, large +223.3 ps (both tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +109.3 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
-| Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | met by every layout that finished (tic_ingest, tic_fdcorr, parts of tic_offgain and tic_msd, table under Layout); tic_og_est, tic_ctx and tic_csr did not route or stopped in clock tree synthesis, and the other units are not laid out yet (known issue) | `make pnr PNR_UNITS=<layout>` |
-| Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers) matches the reference model's expected outputs with 0 mismatches; Icarus took 87 s and 7.6 GB to build and 473 s and 3.0 GB to run | `make gls` |
-| tic_out netlist from unknown state | every control output known after reset, one test passes | synthesized and routed netlists pass in Icarus (400 frames, a capture, 64 reads) | `make gls` |
+| Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | missed for the build as a whole: every layout that finished meets (on the release RTL tic_out, tic_solve, tic_fd_lane and tic_offgain_lane, the rest on earlier RTL, table under Layout); tic_csr and tic_ctx did not route in two attempts, tic_og_est was stopped in routing, and tic_qual, tic_track_ring and the other parts listed under Layout are in no layout (known issue) | `make pnr PNR_UNITS=<layout>` |
+| Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers, 2 trim strobes) matches the reference model's expected outputs with 0 mismatches on the release netlist; Icarus took 98 s and 7.6 GB to build and 561 s and 3.0 GB to run | `make gls` |
+| tic_out netlist from unknown state | every control output known after reset, one test passes | the synthesized netlist of the release RTL passes in Icarus (400 frames, a capture, 64 reads); the routed netlist (`GLS_NETLIST`) passed on older RTL and was not run again | `make gls` |
 | RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, about 1 minute; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
 
@@ -170,8 +170,8 @@ one window late from gain shift 8 on, and was not measured again.
 | 32 | 0.0058 | 0.0073 | 0.0102 (0.0083 over seeds 7 to 30) | 0.0111 (0.0108) | 704,512 | not within 2^20 |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
-specification. Both builds are timed whole before placement, from their unit netlists. Of the layout,
-only tic_ingest, tic_fdcorr and parts of tic_offgain and tic_msd are in layouts that meet.
+specification. Both builds are timed whole before placement, from their unit netlists. Only parts of the
+small build are in layouts that meet, four of them on the release RTL (Layout).
 
 ## Area
 
@@ -220,44 +220,47 @@ larger units are laid out as their large modules, with a module that repeats per
 and as the unit's own logic with those modules cut out as black boxes. Their pins become ports under
 the same budget (`doc/interface.rst`, Builds and clock). A port bit that only passes a signal through
 the unit's own logic carries none of it and is left out. The die is sized for 40% utilization, or
-for 0.2 um of edge per pin where that is larger. Each row was made by `make pnr PNR_UNITS=<layout>`,
-and the cells are those of the layout's own synthesis. The tic_fd_fir, tic_fd_lane, tic_fdcorr,
-tic_offgain_lane and tic_og_win rows were made with the SDC before its port delays were taken from a
-register's clock pin, and tic_fd_fir from its RTL before a lint sink became a width cast (proved
-equivalent by Yosys).
+for 0.2 um of edge per pin where that is larger. tic_csr and tic_offgain put their pins on M4 to M7 at
+0.1 um each (`PNR_WIDE_PINS` in the Makefile), which halves the die. Each row was made by
+`make pnr PNR_UNITS=<layout>`, and the cells are those of the layout's own synthesis.
 
-| Layout | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Area (um^2) | Utilization | Die (um) | Power WC (mW) | Result |
-|---|---:|---|---|---:|---:|---:|---:|---:|---|
-| tic_ingest | 4,732 | +1139.8 / +1554.7 | +41.1 / +18.6 | 0 | 727 | 46.4% | 44 | 0.68 | meets |
-| tic_fd_fir (one lane) | 5,740 | +916.6 / +1432.7 | +44.6 / +19.8 | 0 | 822 | 42.1% | 48 | 4.40 | meets |
-| tic_fd_lane (one lane) | 5,146 | +355.0 / +1179.9 | +45.7 / +22.7 | 0 | 648 | 41.4% | 44 | 2.46 | meets |
-| tic_fdcorr, own logic (tic_fd_fir and tic_fd_lane as black boxes) | 3,316 | +747.4 / +1063.1 | +58.0 / +23.4 | 0 | 663 | 4.6% | 124 | 0.67 | meets |
-| tic_offgain_lane (one of 24) | 2,084 | +594.4 / +1282.4 | +37.1 / +19.3 | 0 | 268 | 42.0% | 29 | 1.42 | meets |
-| tic_og_win | 13,842 | +750.1 / +1337.9 | +38.9 / +15.9 | 0 | 2,044 | 29.1% | 88 | 4.49 | meets |
-| tic_og_loop | 26,853 | +277.4 / +1367.5 | +36.9 / +14.6 | 0 | 3,915 | 42.7% | 100 | 8.78 | meets |
-| tic_msd_lane (one lane) | 16,177 | +551.1 / +1273.8 | +37.5 / +16.0 | 0 | 2,001 | 41.1% | 74 | 10.2 | meets |
+The RTL column says which RTL a row was made from. Release rows are of the release RTL or of RTL whose
+logic in that module is the same. Earlier rows were made before the final read's fixes (the generation
+and epoch widths, the trim landing rules), and their modules may carry some of those changes, so they
+are not figures of the release. tic_trim, tic_ingest, tic_fd_fir, tic_fdcorr, tic_og_win, tic_og_loop
+and tic_msd_lane need a layout of the release RTL.
 
-So tic_ingest and tic_fdcorr are in layouts that meet, and tic_offgain and tic_msd are in part. The
-rest of the small build is in no layout yet:
+| Layout | RTL | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Area (um^2) | Utilization | Die (um) | Power WC (mW) | Result |
+|---|---|---:|---|---|---:|---:|---:|---:|---:|---|
+| tic_out | release | 1,338 | +1342.7 / +1553.7 | +37.8 / +3.1 | 0 | 2,093 | 12.4% | 140 | 2.97 | meets |
+| tic_solve | release | 26,901 | +510.2 / +1221.6 | +48.6 / +20.1 | 0 | 4,157 | 38.6% | 108 | 12.0 | meets |
+| tic_fd_lane (one lane) | release | 5,146 | +355.0 / +1179.9 | +45.7 / +22.7 | 0 | 648 | 41.4% | 44 | 2.46 | meets |
+| tic_offgain_lane (one of 24) | release | 2,084 | +594.4 / +1282.4 | +37.1 / +19.3 | 0 | 268 | 42.0% | 29 | 1.42 | meets |
+| tic_trim | earlier | 29,168 | +62.5 / +803.7 | +47.2 / +20.4 | 0 | 3,810 | 42.1% | 99 | 11.8 | meets |
+| tic_ingest | earlier | 4,732 | +1139.8 / +1554.7 | +41.1 / +18.6 | 0 | 727 | 46.4% | 44 | 0.68 | meets |
+| tic_fd_fir (one lane) | earlier, older SDC | 5,740 | +916.6 / +1432.7 | +44.6 / +19.8 | 0 | 822 | 42.1% | 48 | 4.40 | meets |
+| tic_fdcorr, own logic (tic_fd_fir and tic_fd_lane as black boxes) | earlier, older SDC | 3,316 | +747.4 / +1063.1 | +58.0 / +23.4 | 0 | 663 | 4.6% | 124 | 0.67 | meets |
+| tic_og_win | earlier, older SDC | 13,842 | +750.1 / +1337.9 | +38.9 / +15.9 | 0 | 2,044 | 29.1% | 88 | 4.49 | meets |
+| tic_og_loop | earlier | 26,853 | +277.4 / +1367.5 | +36.9 / +14.6 | 0 | 3,915 | 42.7% | 100 | 8.78 | meets |
+| tic_msd_lane (one lane) | earlier | 16,177 | +551.1 / +1273.8 | +37.5 / +16.0 | 0 | 2,001 | 41.1% | 74 | 10.2 | meets |
+| tic_csr (5,778 pins) | release | 19,290 | +531.8 after global routing | +20.0 after global routing | 8,742 after the first pass | 3,694 after global routing | 18.6% | 145 | not reached | missed, two attempts |
 
-- tic_og_est (45,347 cells) at 40% utilization on a 121 um die left 15,829 router violations after the
-  first detailed routing pass and 12,362 partway into the second, at 13.4 GB, and was stopped. It needs
-  a lower utilization, which needs more memory than this machine had free.
-- tic_ctx (4,740 pins) did not route in two attempts, both with the SDC before the present one. On a 125 um
-  die detailed routing still had 7,873 violations in its second pass at 10.6 GB, and on a 180 um die
-  it ran out of memory at 12.1 GB in the first pass. The memory of detailed routing grows with the die
-  (2.4 GB at 44 um for tic_ingest, 7.2 GB at 124 um for the own logic of tic_fdcorr), and the pins set
-  the die.
-- tic_csr (5,778 pins) stopped in clock tree synthesis, when hold repair reached the resizer's buffer
-  limit after 6,026 buffers. The 2,174 failing endpoints (worst -59.8 ps before repair) are snapshot
-  registers fed straight from input ports. That run put the pins on M4 to M7 at 0.1 um of edge each
-  for a 145 um die (`IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" TIC_PIN_PITCH=0.1` on the make line).
-- tic_trim, tic_qual, the own logic of tic_offgain and the modules of tic_msd and tic_calseq other
-  than those in the table were not laid out yet. The own logic of tic_offgain keeps 3,947 pins, which
-  need a die of 197 um. tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells) pass 40,000
+Every layout that finished meets. The misses and the parts of the small build in no layout:
+
+- tic_csr did not route in two attempts. The second, on the pins of M4 to M7, ended its first
+  detailed-routing pass with 8,742 violations at 12.9 GB and passed 13 GB in the second, where it was
+  stopped. Clock tree synthesis needed 5,367 hold buffers for 2,001 endpoints (worst -59.2 ps before
+  repair), the snapshot registers fed straight from input ports. Their cause is the clock tree's own
+  skew (arrivals from 182 to 371 ps at WC), against port delays counted from one register's clock pin.
+- tic_ctx (4,740 pins) did not route in two attempts on the earlier RTL and SDC: 7,873 violations in
+  the second pass on a 125 um die at 10.6 GB, and out of memory at 12.1 GB on a 180 um die.
+- tic_og_est (45,347 cells) had 12,362 violations partway into its second detailed-routing pass at
+  13.4 GB on a 121 um die and was stopped, one attempt. A lower utilization needs a larger die and
+  more memory.
+- Not laid out: tic_qual (35,441 cells) and tic_track_ring (33,008 cells), each of which needs about
+  two hours alone on this machine, tic_msd_est, the own logic of tic_offgain, tic_msd, tic_track and
+  tic_calseq, and tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells), which pass 40,000
   cells and have no lane parameter for a reduced size.
-- tic_out met on older RTL (setup +1361 ps at WC, hold +39.8 ps at WC and +2.6 ps at BC, 0 DRC
-  violations, 2,084 um^2 of which 1,780 in the RAM macros, 2.96 mW) and was not laid out again.
 
 ## Known issues
 
