@@ -143,12 +143,12 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | worst error during the ramp 0.00025 to 0.00034 Ts at the TRACK_FLOOR of 6 that the drift runs set, in every drift run of both builds, 0.00059 Ts at 7, and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); lower floors miss -70 dBc in spur runs (doc/estimator.rst, Gain floor and drift), so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
-| Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +396.3 ps, large +223.3 ps (both tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +109.3 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
+| Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +423.1 ps (tic_ctx mode copy to a tic_offgain loop register), large +173.4 ps (tic_ctx mode copy to the tic_trim step registers), total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +58.6 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
 | Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | missed for the build as a whole: every layout that finished meets (on the release RTL tic_out, tic_solve, tic_fd_lane and tic_offgain_lane, the rest on earlier RTL, table under Layout); tic_csr and tic_ctx did not route in two attempts, tic_og_est was stopped in routing, and tic_qual, tic_track_ring and the other parts listed under Layout are in no layout (known issue) | `make pnr PNR_UNITS=<layout>` |
 | Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers, 2 trim strobes) matches the reference model's expected outputs with 0 mismatches on the release netlist; Icarus took 98 s and 7.6 GB to build and 561 s and 3.0 GB to run | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | the synthesized netlist of the release RTL passes in Icarus (400 frames, a capture, 64 reads); the routed netlist (`GLS_NETLIST`) passed on older RTL and was not run again | `make gls` |
 | RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
-| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, about 1 minute; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
+| No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, 1 minute alone and 4 to 5 minutes beside the other CI lanes; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
 reset estimator and the tracker theory that of the reset tracker (`make theory`), the residual and the
@@ -177,24 +177,24 @@ small build are in layouts that meet, four of them on the release RTL (Layout).
 
 Every unit of both builds, each synthesized alone with its lanes kept as one module (the unit runs of
 `make synth-assembled-small` and `make synth-assembled-large`, which are `make synth-<build> TOP=<unit>`),
-ASAP7 slow corner, before placement, on the present RTL. Macros are RAM macros and register files. The
-run column gives the wall time and peak memory of the flow's synthesis steps on this 8-core machine,
-with up to twelve jobs and two layouts running beside them.
+ASAP7 slow corner, before placement, on the release RTL. Macros are RAM macros and register files. The
+two builds were synthesized one unit after another, side by side, in 49 minutes (small) and 97 minutes
+(large) on this 8-core machine while layouts and test runs shared it.
 
-| Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Small run | Large cells | Large area (um^2) | Large flip-flops | Large macros | Large run |
-|---|---:|---:|---:|---:|---|---:|---:|---:|---:|---|
-| tic_msd | 192,175 | 24,480 | 12,090 | 2 | 4 min, 0.7 GB | 706,638 | 89,197 | 39,582 | 8 | 14 min, 1.9 GB |
-| tic_calseq | 168,883 | 22,795 | 17,189 | 0 | 9 min, 0.8 GB | 263,842 | 35,880 | 31,426 | 0 | 11 min, 1.0 GB |
-| tic_offgain | 138,988 | 17,750 | 10,802 | 0 | 3 min, 0.6 GB | 386,573 | 49,160 | 30,708 | 0 | 6 min, 1.2 GB |
-| tic_fdcorr | 92,188 | 11,952 | 5,656 | 0 | 2 min, 0.5 GB | 366,367 | 47,539 | 22,408 | 0 | 2 min, 1.1 GB |
-| tic_qual | 35,441 | 4,709 | 3,291 | 0 | 3 min, 0.4 GB | 48,144 | 6,635 | 5,627 | 0 | 4 min, 0.4 GB |
-| tic_trim | 30,223 | 3,759 | 2,249 | 0 | 2 min, 0.4 GB | 141,660 | 16,588 | 8,603 | 0 | 7 min, 1.0 GB |
-| tic_ctx | 23,823 | 3,094 | 3,485 | 0 | 1 min, 0.4 GB | 81,565 | 10,840 | 13,567 | 0 | 2 min, 0.5 GB |
-| tic_csr | 19,687 | 2,673 | 3,186 | 0 | 1 min, 0.4 GB | 73,098 | 9,334 | 10,160 | 0 | 3 min, 0.5 GB |
-| tic_ingest | 4,732 | 635 | 744 | 0 | 1 min, 0.3 GB | 36,725 | 4,226 | 2,968 | 0 | 2 min, 0.4 GB |
-| tic_out | 1,298 | 1,898 | 171 | 2 | 1 min, 0.3 GB | 4,356 | 6,407 | 579 | 3 | 1 min, 0.3 GB |
-| tic_rst_sync | 5 | 1 | 2 | 0 | 1 min, 0.3 GB | 5 | 1 | 2 | 0 | 1 min, 0.3 GB |
-| total | 707,443 | 93,746 | 58,865 | 4 | | 2,108,973 | 275,807 | 165,630 | 11 | |
+| Unit | Small cells | Small area (um^2) | Small flip-flops | Small macros | Large cells | Large area (um^2) | Large flip-flops | Large macros |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|
+| tic_msd | 191,762 | 24,499 | 12,102 | 2 | 706,677 | 89,192 | 39,594 | 8 |
+| tic_calseq | 168,971 | 22,796 | 17,264 | 0 | 265,445 | 36,137 | 31,693 | 0 |
+| tic_offgain | 138,974 | 17,716 | 10,826 | 0 | 386,627 | 49,171 | 30,732 | 0 |
+| tic_fdcorr | 92,266 | 11,967 | 5,692 | 0 | 366,552 | 47,564 | 22,444 | 0 |
+| tic_qual | 35,441 | 4,709 | 3,291 | 0 | 48,144 | 6,635 | 5,627 | 0 |
+| tic_trim | 31,323 | 3,885 | 2,289 | 0 | 144,795 | 16,825 | 8,739 | 0 |
+| tic_ctx | 23,371 | 3,071 | 3,501 | 0 | 81,385 | 10,793 | 13,583 | 0 |
+| tic_csr | 19,682 | 2,670 | 3,186 | 0 | 72,663 | 9,317 | 10,160 | 0 |
+| tic_ingest | 4,759 | 639 | 756 | 0 | 36,542 | 4,200 | 2,980 | 0 |
+| tic_out | 1,385 | 1,905 | 177 | 2 | 4,368 | 6,409 | 585 | 3 |
+| tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
+| total | 707,939 | 93,858 | 59,086 | 4 | 2,113,203 | 276,244 | 166,139 | 11 |
 
 The sample path and the estimators dominate. tic_msd, tic_offgain, tic_fdcorr and tic_calseq hold 84% of
 the small build's cells, because every lane keeps wide accumulators with a live and a committed copy,
