@@ -149,7 +149,9 @@ when a trim event and a mode-switch or reset strobe fall on consecutive slots, a
 then high for two cycles, each one a strobe (interface specification, Trim events). The strobes of a
 mode switch, a hardware reset and a calibration reset are not compensated. The block flags the frames
 from their strobe slot to their landing as discontinuous instead (interface specification, Stream
-flags), but the landing follows the same timing.
+flags), but the landing follows the same timing. A trim event cancelled by a calibration reset after
+its strobe still changes the codes at its landing slot, and the block flags the slots from there to
+the reset (interface specification, Trim events).
 
 The analog clock generator must guarantee:
 
@@ -165,9 +167,9 @@ The analog clock generator must guarantee:
   nominal step is at least 0.0018 Ts with the true step within 20% of it, while the skew of each
   channel stays within plus or minus 0.06 Ts (interface specification, Trim step assumption).
 
-The specification does not say which S a strobe uses when ``TRIM_CTRL.SETTLE`` is written between
-the strobe and its landing. Software therefore writes it once at bring-up, before calibration is
-enabled, and leaves it.
+Each strobe uses S as it stands at its strobe slot (interface specification, Strobe and landing), so
+a write of ``TRIM_CTRL.SETTLE`` moves only later landings. Software still writes it once at bring-up,
+before calibration is enabled, because S must match the generator's latency.
 
 Port timing
 ===========
