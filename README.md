@@ -155,12 +155,12 @@ reset estimator and the tracker theory that of the reset tracker (`make theory`)
 own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the last two columns the
 2^20-frame runs of seed 1 (`make regress`).
 
-`make regress` ran on the release RTL before the control fixes of its final read (a calibration reset
-behind a landing, the widths of the generation and the epoch, the fold of held pairs on a switch, and a
-stale window that completes a pass). None of them changes a calibration run: every run of `make regress`
-that CI also runs, the 80 spur runs, the corner, switch-back, drift and RMSE seed 1 runs, gave the same
-SUMMARY lines on the release RTL. The lowest-floor row was measured on the RTL before the tracker ran
-one window late from gain shift 8 on, and was not measured again.
+`make regress` ran on the RTL before the last control fixes (a calibration reset behind a landing,
+the widths of the generation and the epoch, the fold of held pairs on a switch, and a stale window
+that completes a pass). Every run of it that CI also runs (the 80 spur runs, the corner, switch-back
+and drift runs and RMSE seed 1) gave the same SUMMARY lines on the release RTL. RMSE seeds 2 to 30 and
+the 2^20-frame runs were not run again. The lowest-floor row was measured on the RTL before the
+tracker ran one window late from gain shift 8 on, and was not measured again.
 
 | K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
 |---|---:|---:|---:|---:|---|---|
@@ -225,7 +225,7 @@ for 0.2 um of edge per pin where that is larger. tic_csr and tic_offgain put the
 `make pnr PNR_UNITS=<layout>`, and the cells are those of the layout's own synthesis.
 
 The RTL column says which RTL a row was made from. Release rows are of the release RTL or of RTL whose
-logic in that module is the same. Earlier rows were made before the final read's fixes (the generation
+logic in that module is the same. Earlier rows were made before the last control fixes (the generation
 and epoch widths, the trim landing rules), and their modules may carry some of those changes, so they
 are not figures of the release. tic_trim, tic_ingest, tic_fd_fir, tic_fdcorr, tic_og_win, tic_og_loop
 and tic_msd_lane need a layout of the release RTL.
