@@ -93,7 +93,8 @@ The blind-calibration targets are not all met yet: see Measured results and `doc
 The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `lint`, `formal`, `elab` and
 `pnr-report-check` in four lanes side by side (`CI_LANES`), prints each result with its time, and fails if any of them fails.
 `.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
-`make ci`.
+`make ci`. On a clean clone of the release it took 21 minutes on an idle 8-core machine and 150 minutes of processor time,
+so about 75 minutes or more on two cores.
 
 CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of both builds in each mode, and the few
 seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with
