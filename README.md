@@ -158,10 +158,10 @@ own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the las
 
 `make regress` ran on the RTL before the last control fixes (a calibration reset behind a landing,
 the widths of the generation and the epoch, the fold of held pairs on a switch, and a stale window
-that completes a pass). Every run of it that CI also runs (the 80 spur runs, the corner, switch-back
-and drift runs and RMSE seed 1) gave the same SUMMARY lines on the release RTL. RMSE seeds 2 to 30 and
-the 2^20-frame runs were not run again. The lowest-floor row was measured on the RTL before the
-tracker ran one window late from gain shift 8 on, and was not measured again.
+that completes a pass). On the release RTL every one of its runs gave the same SUMMARY lines: those
+that CI also runs in `make test`, and the 48 lines of `dv/regress.list` run again with
+`scripts/run_tests.sh`. The lowest-floor row was measured on the RTL before the tracker ran one window
+late from gain shift 8 on, and was not measured again.
 
 | K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
 |---|---:|---:|---:|---:|---|---|
