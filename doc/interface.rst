@@ -226,7 +226,9 @@ Skew correction
 
 The correction of output slot n uses the samples of its group in time order, including the four
 samples on each side that come from frames n-1 and n+1. Every one of these samples, whichever frame it
-came from, is corrected with the set of slot n. With y[t] the corrected group stream and t = K n + c,
+came from, is corrected with the set of slot n. Across a mode change, frames n - 1 and n + 1 enter
+with their own lane maps and are grouped into channels by the mode of slot n. With y[t] the corrected
+group stream and t = K n + c,
 
 .. code-block:: text
 
@@ -330,8 +332,8 @@ mode is changed by
 
 A loop write-back is a read-modify-write. A write-back presented in the cycle after edge t is registered
 at edge t + 1, its e is formed, and it is stored at edge t + 2 together with e. It carries the epoch at which it read the set. The epoch
-advances on every software apply, mode switch, calibration reset, and at the start and at the landing of
-every trim event, and the port drops a write-back whose epoch is stale. A loop write-back in the same
+advances on every software apply, mode switch, calibration reset, and at the acceptance and at the
+landing of every trim event, and the port drops a write-back whose epoch is stale. A loop write-back in the same
 cycle as a commit that changes the working set is dropped. Write-backs are dropped, not held, so a loop
 always recomputes from the current value.
 
@@ -430,7 +432,8 @@ When codes change, ``trim_code_o`` takes the new values and ``trim_update_o`` is
 after edge n, where n is the *strobe slot*. The converter takes the frames of slots n + 1 + S and later
 with the new codes, where S is the settling latency in ``TRIM_CTRL.SETTLE`` (1 to 5, reset 4). Slot
 n + 1 + S is the *landing slot*. Each strobe uses S as it stands at its strobe slot, so a write of
-``TRIM_CTRL.SETTLE`` changes only the landings of later strobes.
+``TRIM_CTRL.SETTLE`` changes only the landings of later strobes. A ``TRIM_CTRL`` write that completes
+at edge n applies to a strobe on slot n.
 
 S is bounded at 5 so that a mode switch flags at most 8 frames: the last old-mode slot, the switch slot,
 and the S + 1 slots up to and including the landing.
@@ -461,7 +464,8 @@ and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
 - A software trim move (``TRIM_MOVE``) is an event on every channel whose ``TRIM_STAGE`` code differs
   from its running code. It is accepted only while calibration is frozen, no event is busy and no apply
   is pending.
-  Otherwise ``ERR.MOVE_REFUSED`` is set and nothing happens.
+  Otherwise ``ERR.MOVE_REFUSED`` is set and nothing happens. With no such channel the move is still an
+  event. It strobes the unchanged codes, is busy, and makes its landing commit.
 - A mode switch cancels a busy event. If its strobe has gone out, the held pairs are written into the
   outgoing context's working set, whose codes already include the move, and the landing commit is not
   made. If the strobe has not gone out, the event is dropped and ``ERR.MOVE_REFUSED`` is set.
@@ -484,7 +488,7 @@ and ``trim_update_o`` is then high for two cycles, each cycle being one strobe.
   reset taken on or before L needs no such run, because its own unsettled slots cover L.
 
 Automatic events from the estimators (threshold crossings and acquisition handoff) use the same
-mechanism. The reference channel's code never moves.
+mechanism. An automatic event never moves the reference channel's code. A software move can.
 
 Trim step assumption
 --------------------
@@ -535,7 +539,8 @@ flagged, so no unflagged frame combines reset codes with old coefficients. Slots
 as well when the reset has cancelled a trim event after its strobe (see Trim events). From the slot
 it is taken until its landing, a calibration reset counts as a busy trim event (``STATUS.TRIM_BUSY``,
 no deferrable commit, software moves refused). An apply still pending on slot n is dropped and
-``ERR.APPLY_REFUSED`` is set, so the landing commits the cleared set. The sample path keeps running
+``ERR.APPLY_REFUSED`` is set, so the landing commits the cleared set. An apply accepted at edge n is
+not pending on slot n and is kept. The sample path keeps running
 throughout.
 
 Calibration plane
@@ -682,12 +687,13 @@ averages the windows.
 At the decision edge E + 48 each group's committed state takes its live state as it stands after slot
 E if the window qualifies and is marked valid, and otherwise its live state is restored from the
 committed state. Slot E + 1 then updates the state that the decision left. The loops, the solver and
-the tracker read the committed state as the last decision left it. A clear or a restart marks the
-committed copy, which then reads as zero in a snapshot until the next commit. On a slot R with the
-restart flag, the live and committed state of both groups are cleared, the counts zeroed and the
-committed-valid flags cleared before the estimators take slot R. The sequencer also clears C and the
-count of a group (live and committed) at the start of a window S, before the estimators take slot S,
-when a pass or tracking starts (see Calibration sequence). Between two slots the order is: the
+the tracker read the committed state as the last decision left it. On a slot R with the restart
+flag, the live and committed state of both groups are cleared, the counts zeroed and the
+committed-valid flags cleared before the estimators take slot R, so a snapshot reads zeros until the
+next commit. The sequencer also clears C and the count of a group (live and committed) at the start
+of a window S, before the estimators take slot S, when a pass starts or repeats and after an
+acquisition landing (see Calibration sequence), and window mode does the same at every window start.
+These clears keep P, A and the committed-valid flag. Between two slots the order is: the
 decision of the window that ends on the first, the restart clear, the sequencer clear, then the
 update with the second. The clip lookahead groups the lanes of slots n - 1 and n + 1 by the mode of
 slot n.
@@ -803,8 +809,8 @@ plain mean of all the window means since the count started, with weights that ch
 window to window. A gain that halves in steps instead leaves a tone's window means in the
 coefficients at several times the size that a plain mean leaves, and a gain below 1/(n + 1) forgets
 the starting error more slowly than 1/n. At the end of the ramp the loops still follow drift. Each
-channel keeps 16 fraction bits of
-its offset and of its gain in each mode's context, because the late steps are far below one LSB.
+channel keeps 16 fraction bits of its offset and of its gain in each mode's context, because the late
+steps are far below one LSB. A software apply and a mode switch keep the fractions.
 
 Once so and gs of a group are both at least 4, the loops of the group run one window late. At the
 read point of a window they take the sums of the window decided before it, and only if the loops of
@@ -874,9 +880,11 @@ running.
   point makes no repeat clear, because the restart clears the estimators and sets the new mode's bank
   level. Its own context repeats it when the mode returns (a calibration reset returns it to SETTLE).
   A skew load or a reference change keeps the context, so the pass whose event it refuses is repeated
-  with a clear. When one of them advances the generation between the last slot and the read point of
-  the window that completes a pass, that pass is not solved but repeated with the same clear, because
-  its block was measured before the corrected output changed.
+  with a clear. When any generation advance, a switch to the running mode included, falls between the
+  last slot and the read point of the window that completes a pass, and the window's mode is running
+  at the read point, that pass is not solved but repeated with the same clear, because its block was
+  measured before the corrected output changed. After a switch to the other mode the pass is left to
+  its own context.
 - TRACK: C is cleared at the first window start after the last landing and the MSD bank runs in
   window mode (Estimator state). The tracker runs on a window that qualifies with a committed count of
   at least 2^(w - 1), half the window. The landing of a tracking event does not clear C.
@@ -980,8 +988,8 @@ sums, each less its mean, and filtered across the ring:
    v(m)   = (f0 r(m) + f1 (r(m - 1) + r(m + 1)) + f2 (r(m - 2) + r(m + 2))) >>> 12
 
 so that 2 r(m) - r(m - 1) - r(m + 1) = y'(m) up to rounding. The tracker keeps 8 fraction bits of d per
-channel in each mode's context, and n counts the runs of the tracker since the group entered TRACK
-(saturating at 65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
+channel in each mode's context, which a software apply and a mode switch keep, and n counts the runs
+of the tracker since the group entered TRACK (saturating at 65535, held while frozen). With j = max(BLOCK_LOG2 - EST_W, 0) and s = min(TRACK_INIT +
 floor(log2(n + 2^j)), TRACK_FLOOR), BLOCK_LOG2 and EST_W being those of the window:
 
 .. code-block:: text
@@ -1059,7 +1067,8 @@ the read point of every tracker run of the group:
   the group's last tracker run used s = TRACK_FLOOR (its *settled* flag), and
   abs(trend(m)) <= step(m) >> 3, so a channel that the tracker is still moving does not learn. The
   settled flag of a group is taken at each of its tracker runs and cleared by a mode switch or a
-  calibration reset. At the landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs.
+  calibration reset. At the landing the learner takes x0 = d'(m) - d'(ref) from the landed pairs,
+  with ref that of the window that requested the event.
 - On the ``LEARN_PERIOD``-th tracker run of the group after the landing, the learner takes
   obs = v(m) - x0 - T, with T the trend it held when it was armed, and sets step(m) = clamp(step(m) - D x (obs >>> LEARN_SHIFT), 1510, 65535)
   at that read point, and goes idle.
@@ -1368,12 +1377,14 @@ edge S + 16 of its first slot (see Windows).
      - ``EST_STATUS``
      - RO
      - [1:0] state of group 0 (0 SETTLE, 1 ACQUIRE, 2 TRACK), [3:2] of group 1, [7:4] passes done by
-       group 0, [11:8] by group 1, [13:12] committed-valid per group, [31:16] solver clamps, saturating.
-       Running mode (SETTLE, 0).
+       group 0, [11:8] by group 1, all of the running mode, [13:12] committed-valid per group, and
+       [31:16] solver clamps of both modes, saturating and cleared only by hardware reset. In
+       single-input mode the group-1 fields read 0 (SETTLE, 0).
    * - 0x1050
      - ``OG_COUNT``
      - RO
-     - [15:0] offset and gain loop count n of group 0, [31:16] of group 1, running mode (0).
+     - [15:0] offset and gain loop count n of group 0, [31:16] of group 1, running mode. In
+       single-input mode [31:16] reads 0 (0).
    * - 0x1100
      - ``SNAPSHOT``
      - RW
@@ -1417,7 +1428,8 @@ noise on Gaussian input and can be loaded through these registers.
 
 A snapshot write that completes at edge k copies at edge k the committed state as it stands before edge
 k, so every word of every value comes from one window, and software reads it at leisure while the
-estimators run on.
+estimators run on. The groups of a snapshot are those of the mode of the last slot that the
+estimators took, which is the old mode for 48 slots after a switch.
 
 Reset
 =====

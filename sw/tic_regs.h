@@ -315,7 +315,7 @@
 #define TIC_LEARN_SHIFT_MASK             0x0000000fu
 #define TIC_LEARN_SHIFT_RESET            2u
 
-/* EST_STATUS, running mode */
+/* EST_STATUS, running mode except the clamps */
 #define TIC_EST_STATUS                        0x104cu
 #define TIC_EST_STATUS_STATE_SHIFT(group)     (2u * (unsigned)(group))
 #define TIC_EST_STATUS_STATE_MASK             0x00000003u
