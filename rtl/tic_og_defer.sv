@@ -1,4 +1,4 @@
-// Late offset and gain loop runs, which take a window only once the next window has qualified.
+// Late offset and gain loop runs, which take a window only once the windows around it have run.
 module tic_og_defer
   import tic_pkg::*;
 (
@@ -21,11 +21,14 @@ module tic_og_defer
   localparam og_shift_t LATE_SHIFT = og_shift_t'(4);  // loop gains of 2^-4 and below
 
   // WAITING WINDOWS
-  // A window waits when its loops ran late and did not take it. It is taken at the next decision's
-  // run only if that window also ran, and a restart in between drops it.
+  // A window waits when its loops ran late and did not take it. The next decision's run takes it
+  // only if that window and the one before it ran too, with no restart after the earlier one. The
+  // window after guards the start of a failing input, the window before its end.
   logic  [GROUPS-1:0] late;
   logic  [GROUPS-1:0] take_previous;
+  logic  [GROUPS-1:0] held_ran_q;  // the held window ran
   logic  [GROUPS-1:0] held_waits_q;  // the held window ran late
+  logic  [GROUPS-1:0] previous_ran_q;  // the previous window ran, no restart since
   logic  [GROUPS-1:0] previous_waits_q;  // the previous window waits for this decision's run
   logic               restart_seen_q;
   logic  [GROUPS-1:0] select_q;
@@ -42,20 +45,25 @@ module tic_og_defer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_ran_q       <= '0;
       held_waits_q     <= '0;
+      previous_ran_q   <= '0;
       previous_waits_q <= '0;
       restart_seen_q   <= 1'b0;
       select_q         <= '0;
       mode_q           <= MODE_SINGLE;
     end else begin
       if (decide_i) begin
-        previous_waits_q <= restart_seen_q ? '0 : held_waits_q;
+        previous_ran_q   <= restart_seen_q ? '0 : held_ran_q;
+        previous_waits_q <= restart_seen_q ? '0 : held_waits_q & previous_ran_q;
+        held_ran_q       <= '0;
         held_waits_q     <= '0;
       end else if (run_i.run) begin
+        held_ran_q   <= run_i.groups;
         held_waits_q <= run_i.groups & late;
       end
 
-      // A restart on the slot after a decided window drops that window at the next decision.
+      // A restart on the slot after a decided window drops that window and the next one.
       if (restart_i) begin
         restart_seen_q <= 1'b1;
       end else if (decide_i) begin
@@ -103,8 +111,12 @@ module tic_og_defer
 `ifndef SYNTHESIS
   `TIC_OG_DEFER_ASSERT(a_run_not_at_decision, !(run_i.run && decide_i))
   `TIC_OG_DEFER_ASSERT(a_run_after_decision, run_i.run |-> $past(decide_i))
-  `TIC_OG_DEFER_ASSERT(a_known, !$isunknown({held_waits_q, previous_waits_q, restart_seen_q}))
-  `TIC_OG_DEFER_ASSERT(a_restart_drops, decide_i && restart_seen_q |=> previous_waits_q == '0)
+  `TIC_OG_DEFER_ASSERT(a_known, !$isunknown({held_ran_q, held_waits_q, previous_ran_q,
+                                             previous_waits_q, restart_seen_q}))
+  `TIC_OG_DEFER_ASSERT(a_restart_drops,
+                       decide_i && restart_seen_q |=> {previous_waits_q, previous_ran_q} == '0)
+  `TIC_OG_DEFER_ASSERT(a_waits_ran, decide_i |=> (previous_waits_q & ~$past(previous_ran_q)) == '0)
+  `TIC_OG_DEFER_ASSERT(a_late_ran, (held_waits_q & ~held_ran_q) == '0)
 
   `undef TIC_OG_DEFER_ASSERT
 `endif
