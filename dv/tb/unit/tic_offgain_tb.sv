@@ -163,21 +163,27 @@ module tic_offgain_tb;
   wide_t sum_q_live[LANES], sum_q_held[LANES], sum_q_prev[LANES];
   bit held_valid;  // a decision since the last reset, so the held sums are defined
 
-  // Late runs: the held window ran late, the previous window waits for this decision's run
-  bit held_waits[GROUPS], prev_waits[GROUPS];
-  bit restart_seen;
-  int late_runs = 0, late_taken = 0, late_dropped = 0;
+  // Late runs: every decided window is numbered, with the groups that ran on it and those that
+  // ran late. A restart is booked on the last window decided before it.
+  int window_number;
+  logic [GROUPS-1:0] ran_on[int];
+  logic [GROUPS-1:0] ran_late_on[int];
+  bit restart_after[int];
+  int late_runs = 0, late_taken = 0, late_dropped = 0, late_dropped_before = 0;
   bit late_phase;  // the runs of a stretch of windows all have loop shifts of 4 or more
+  bit groups_fixed = 1'b0;  // runs take fixed_groups, not a random choice
+  logic [GROUPS-1:0] fixed_groups;
 
   task automatic sums_reset();
-    held_valid   = 1'b0;
-    restart_seen = 1'b0;
+    held_valid = 1'b0;
+    window_number = 0;
+    ran_on.delete();
+    ran_late_on.delete();
+    restart_after.delete();
     for (int g = 0; g < GROUPS; g++) begin
       count_live[g] = 0;
       count_held[g] = 0;
       count_prev[g] = 0;
-      held_waits[g] = 1'b0;
-      prev_waits[g] = 1'b0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       sum_z_live[lane] = 0;
@@ -198,13 +204,9 @@ module tic_offgain_tb;
       count_held = count_live;
       sum_z_held = sum_z_live;
       sum_q_held = sum_q_live;
-      for (int g = 0; g < GROUPS; g++) begin
-        prev_waits[g] = held_waits[g] && !restart_seen;
-        held_waits[g] = 1'b0;
-      end
-      restart_seen = 1'b0;
+      window_number++;
     end
-    if (t.update && t.restart) restart_seen = 1'b1;
+    if (t.update && t.restart) restart_after[window_number] = 1'b1;
     if (t.update && t.first) begin
       for (int g = 0; g < GROUPS; g++) count_live[g] = 0;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -470,6 +472,9 @@ module tic_offgain_tb;
     if (do_run) begin
       run = random_run(decision_mode, held_taken());
       run.run = 1'b1;
+      // Late runs often take every group, so that a window has runs on both sides
+      if (late_phase && $urandom % 4 != 0) run.groups = held_taken();
+      if (groups_fixed) run.groups = fixed_groups;
       for (int g = 0; g < GROUPS && late_phase; g++) begin
         run.offset_shift[g] = og_shift_t'(4 + $urandom % 12);
         run.gain_shift[g]   = og_shift_t'(4 + $urandom % 12);
@@ -502,26 +507,42 @@ module tic_offgain_tb;
     work = random_work(0);
   endtask
 
-  // From shifts of 4 on, a group takes the window before the held one, and only when that window
-  // ran too. Without a waiting window its working set is left as it is.
+  function automatic bit window_ran(input int number, input int g, input bit late);
+    if (late) return ran_late_on.exists(number) && ran_late_on[number][g];
+    return ran_on.exists(number) && ran_on[number][g];
+  endfunction
+
+  function automatic bit restarted_after(input int number);
+    return restart_after.exists(number) && restart_after[number];
+  endfunction
+
+  // From shifts of 4 on, a group at the read point of window k takes window k - 1, and only when
+  // k - 1 ran late, k - 2 ran and no restart came after the last slot of k - 2. Without a waiting
+  // window its working set is left as it is.
   task automatic late_run(input og_run_t r, input coef_set_t w);
     og_run_t taken_run = r;
     wide_t count[GROUPS];
     wide_t sum_z[LANES];
     wide_t sum_q[LANES];
     bit take[GROUPS];
+    logic [GROUPS-1:0] late_groups;
+    int k = window_number;
     for (int g = 0; g < GROUPS; g++) begin
       bit late = r.offset_shift[g] >= 4 && r.gain_shift[g] >= 4;
-      take[g]  = late && prev_waits[g];
+      bit waits = window_ran(k - 1, g, 1'b1) && !restarted_after(k - 1);
+      take[g]  = late && waits && window_ran(k - 2, g, 1'b0) && !restarted_after(k - 2);
       count[g] = take[g] ? count_prev[g] : count_held[g];
-      if (late && !prev_waits[g]) taken_run.groups[g] = 1'b0;
+      if (late && !take[g]) taken_run.groups[g] = 1'b0;
       if (r.groups[g] && late) begin
         late_runs++;
         if (take[g]) late_taken++;
         else late_dropped++;
+        if (waits && !take[g]) late_dropped_before++;
       end
-      held_waits[g] = r.groups[g] && late;
+      late_groups[g] = r.groups[g] && late;
     end
+    ran_on[k] = r.groups;
+    ran_late_on[k] = late_groups;
     for (int lane = 0; lane < LANES; lane++) begin
       bit from_prev = take[lane_group(lane, r.mode)];
       sum_z[lane] = from_prev ? sum_z_prev[lane] : sum_z_held[lane];
@@ -590,8 +611,58 @@ module tic_offgain_tb;
     $display("runs after a window with a group that took no slot: %0d", empty_groups);
     $display("late group runs: %0d, on the previous window %0d, without a waiting window %0d",
              late_runs, late_taken, late_dropped);
+    $display("late group runs that drop a window because of the window before it: %0d",
+             late_dropped_before);
     check(empty_groups > 0, "windows must reach a group without eligible slots");
     check(late_taken > 0 && late_dropped > 0, "late runs must both take and drop a window");
+    check(late_dropped_before > 0, "late runs must drop a window for the window before it");
+  endtask
+
+  // FAILING INPUT AT LATE LOOP GAINS
+  // Group 0 fails windows 3 and 4, group 1 passes every window, and a restart comes on the first
+  // slot of windows 0 and 9. Window 5 holds the end of the failing input and must not be taken,
+  // nor may the windows on either side of a restart. Windows 6 and 7 must be taken.
+  task automatic failing_input_case();
+    localparam int WINDOWS = 13;
+    bit pass[WINDOWS] = '{1, 1, 1, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1};  // group 0
+    bit restart[WINDOWS] = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
+    // whether the run on each window takes the window before it, for groups 0 and 1
+    bit take_first[WINDOWS] = '{0, 0, 1, 0, 0, 0, 0, 1, 1, 0, 0, 1, 0};
+    bit take_second[WINDOWS] = '{0, 0, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 0};
+    int errors_before = errors;
+    string wrong = "";  // runs with a wrong write-back
+    bit late_before = late_phase;
+    late_phase   = 1'b1;
+    groups_fixed = 1'b1;
+    beta_k       = 4 + $urandom % 17;
+    for (int index = 0; index < WINDOWS; index++) begin
+      if (restart[index]) mode = MODE_DUAL;
+      for (int slot = 0; slot < 160; slot++) begin
+        qual_decision_t d;
+        d = '0;
+        if (index > 0 && slot == 0) begin
+          d.decide = 1'b1;
+          d.pass = {1'b1, pass[index-1]};
+          decision_mode = mode;
+          fixed_groups = d.pass;
+        end
+        tap_cycle(slot == 0, restart[index] && slot == 0, restart[index] && slot == 0 ? '0 : '1, 1,
+                  d, index > 0 && slot == 1);
+        if (index > 0 && slot == 1) begin
+          check(held_taken() == '1, "both groups take slots in every window");
+        end
+        for (int g = 0; g < GROUPS && index > 0 && slot == RESULT_CYCLE + 1; g++) begin
+          logic take = g == 0 ? take_first[index-1] : take_second[index-1];
+          logic right = result.valid[g*LANES/2+:LANES/2] == {(LANES / 2) {take}};
+          check(right, $sformatf("group %0d write-back at the run on window %0d", g, index - 1));
+          if (!right) wrong = {wrong, $sformatf(" %0d/%0d", index - 1, g)};
+        end
+      end
+    end
+    late_phase   = late_before;
+    groups_fixed = 1'b0;
+    $display("failing input at late loop gains: %0d errors, wrong write-backs (window/group):%s",
+             errors - errors_before, wrong == "" ? " none" : wrong);
   endtask
 
   // RESET IN FLIGHT
@@ -624,7 +695,7 @@ module tic_offgain_tb;
   initial begin
     int seed, windows, loops;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("windows=%d", windows)) windows = 200;
+    if (!$value$plusargs("windows=%d", windows)) windows = 400;
     if (!$value$plusargs("loops=%d", loops)) loops = 700;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -649,6 +720,7 @@ module tic_offgain_tb;
     @(negedge clk);
     loop_tests(loops);
     window_tests(windows);
+    failing_input_case();
     reset_in_flight();
     $display("tic_offgain_tb LANES=%0d: %0d checks, %0d loop runs, %0d errors", LANES, checks_run,
              runs_checked, errors);
