@@ -1454,12 +1454,13 @@ window: at the count reached by the corners (about 520) the linear schedule give
 half as much of the window.
 
 We therefore let the loops run one window late once both loop shifts have reached 4 (Offset and gain
-loops in the interface specification). A window is taken only when the next window of the group has
-also qualified, so the window before a failing one never enters the coefficients. The loop then sees
-two windows of delay, which is stable at gains of 2^-4 and below. Early in the ramp, where the gains
-are large, the loops still run on the window just decided, and a window taken there is diluted by the
-mean of the later ones. The worst spur after any corner, from ``scripts/run_tests.sh --one <build>
-<test> 1`` (with ``+BUDGET`` for the offset figures, which leaves the runs unchanged):
+loops in the interface specification). A window is taken only when the windows before and after it
+have also qualified for the group, so neither the window before a failing one nor the window after
+one enters the coefficients. The loop then sees two windows of delay, which is stable at gains of
+2^-4 and below. Early in the ramp, where the gains are large, the loops still run on the window just
+decided, and a window taken there is diluted by the mean of the later ones. The worst spur after any
+corner, from ``scripts/run_tests.sh --one <build> <test> 1`` (with ``+BUDGET`` for the offset figures,
+which leaves the runs unchanged):
 
 .. list-table::
    :header-rows: 1

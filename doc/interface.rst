@@ -807,14 +807,15 @@ channel keeps 16 fraction bits of
 its offset and of its gain in each mode's context, because the late steps are far below one LSB.
 
 Once so and gs of a group are both at least 4, the loops of the group run one window late. At the
-read point of a window they take the sums of the window decided before it, and only if the loops of
-the group also ran late on that window (so they did not take it then) and no restart came between the
-two. Otherwise the group's working
-set and fractions are left as they are, and no write-back is made for it. n counts every run of
-the loops, whether it takes a window or not, and the run uses n and the loop shifts as they stand at
-its own read point. A window that is followed by a failing window of its group is therefore never
-taken. Where the input changes inside a window, that window can pass qualification while the next
-one fails, and at the late loop gains it would stay in the coefficients for hundreds of windows.
+read point of window k they take the sums of window k - 1, the window decided before it, and only if
+the loops of the group ran late on window k - 1 (so they did not take it then), also ran on window
+k - 2, late or not, and no restart came between the read points of windows k - 2 and k. Otherwise the
+group's working set and fractions are left as they are, and no write-back is made for it. n counts
+every run of the loops, whether it takes a window or not, and the run uses n and the loop shifts as
+they stand at its own read point. A window that is preceded or followed by a failing window of its
+group is therefore never taken. Where the input changes inside a window, that window can pass
+qualification while the window before or after it fails, and at the late loop gains it would stay in
+the coefficients for hundreds of windows.
 
 .. code-block:: text
 

@@ -62,8 +62,8 @@ This is release 1.0. The ID register reads major version 1 and minor version 0 i
 - Offset and gain loops on gated window sums of every channel, normalized to the group mean, with a gain
   that halves each time the loop count doubles (up to OG_RAMP halvings), 16 fraction bits per mode,
   rounding to nearest and leakage. Once a loop's gain is 2^-4 or less it runs one window late, so a window
-  that the next window's failure marks as the start of an input change is never taken. The tracker
-  follows the same rule once its gain is 2^-8 or less. Open-loop
+  next to a failing window, which can hold the start or the end of an input change, is never taken.
+  The tracker follows the same rule once its gain is 2^-8 or less. Open-loop
   acquisition per eq. (9) and (13) on a shared pipelined square root and divider, handed to the trims
   by automatic events; a normalized multi-lag tracker with ring solve, ring filter, halving gain with a
   floor, leakage and anti-windup, which keeps its statistics across tracking landings; tracking trim
