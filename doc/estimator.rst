@@ -1491,9 +1491,9 @@ the start of a corner, and in large single seed 1 it left 0.0015 Ts RMS after co
 
 We therefore let the tracker run one window late as well (Tracking in the interface specification).
 Each run keeps y(m) of its own window, and the next run of the group updates from it, so a window is
-taken only when the next one qualifies. We first started the late runs at gain shift 4. At the reset
-settings the shift is 6 from the first run, so the tracker always ran late, and so it did in the
-drift tests (TRACK_INIT 4). The table compares the RTL before and after that change alone, on the
+taken only when the windows on both sides of it qualify. We first started the late runs at gain
+shift 4. At the reset settings the shift is 6 from the first run, so the tracker always ran late,
+and so it did in the drift tests (TRACK_INIT 4). The table compares the RTL before and after that change alone, on the
 same runs (``scripts/run_tests.sh --one <build> <test> 1``). The sampling error is the residual that
 the run prints at the end of each corner, the largest over the corners and groups.
 

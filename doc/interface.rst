@@ -1003,15 +1003,16 @@ the mode taken on slot n clears the fractions at edge n + 1, after a fraction ke
 
 Once s of a group is at least 8, the tracker of the group runs one window late. Each run still finds
 y(m) of its own window, with that window's weights, and keeps it. The update above then uses the y(m)
-kept by the group's previous run instead, and only if that run was late too, found y(m) (SP and SC_1
-not zero) and no generation advance came between the two read points, even one that brings the count
-back. Otherwise the group's working set and fractions are left as they are and no skew write-back is
-made for it. Everything after y(m)
-(filter, s, leakage, d and frac) is taken at the run's own read point, and n, the settled flag, step
-learning and the tracking event follow every run, whether it takes a window or not. A window is
-taken only when the next window of its group qualifies and the tracker runs on it, and
-never across a mode switch, a calibration reset, a skew load or a reference change, each of which
-advances the generation. A group in TRACK sees no other clear of C.
+kept by the group's previous run instead, and only if that run was late too and found y(m) (SP and
+SC_1 not zero), the tracker also ran on the group at the read point before that run (late or not, with
+or without y(m)), and no generation advance came between the first and the last of these three read
+points, even one that brings the count back. Otherwise the group's working set and fractions are left
+as they are and no skew write-back is made for it. Everything after y(m) (filter, s, leakage, d and
+frac) is taken at the run's own read point, and n, the settled flag, step learning and the tracking
+event follow every run, whether it takes a window or not. A window is taken only when the windows
+before and after it in its group qualify and the tracker runs on both, and never across a mode switch,
+a calibration reset, a skew load or a reference change, each of which advances the generation. A group
+in TRACK sees no other clear of C.
 
 We chose 8 because a window taken at a gain of 2^-8 or less stays in d for hundreds of windows, while
 at larger gains the later windows dilute it within a few updates, and the delay of a late run slows

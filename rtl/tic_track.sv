@@ -63,6 +63,7 @@ module tic_track
   logic [GROUPS-1:0] take;
   logic [GROUPS-1:0] late_q;  // the run's window waits
   logic [GROUPS-1:0] take_q;  // the waiting window is taken
+  logic [GROUPS-1:0] ran_q;  // the group ran at the last read point
   logic [GROUPS-1:0] waits_q;
   logic [GROUPS-1:0] update;
   gen_t gen_q;  // gen_i one cycle before
@@ -140,10 +141,10 @@ module tic_track
 
   // LATE RUNS
   // From a gain of 2^-8 on, a run keeps y of its own window and updates from the y kept at the run
-  // before, so a window is taken only when the next read point runs the group too. Any change of
-  // the generation in between, which every restart, skew load and reference change makes, drops it.
-  // The change is caught in the cycle it happens and clears waits_q, because the two read points can
-  // be 2^17 slots apart, and the count can come back to the value it had at the first.
+  // before, so a window is taken only when the read points before and after it run the group too.
+  // Any change of the generation in between, which every restart, skew load and reference change
+  // makes, drops it. The change is caught in the cycle it happens and clears ran_q and waits_q,
+  // because two read points can be 2^17 slots apart, and the count can come back to its old value.
   assign present = req_i.mode == MODE_DUAL ? req_i.groups : {1'b0, req_i.groups[0]};
   assign gen_change = gen_i != gen_q;
   assign take = late & waits_q & ~{GROUPS{gen_change}};
@@ -159,6 +160,7 @@ module tic_track
       gen_q   <= '0;
       late_q  <= '0;
       take_q  <= '0;
+      ran_q   <= '0;
       waits_q <= '0;
     end else begin
       gen_q <= gen_i;
@@ -167,9 +169,11 @@ module tic_track
         take_q <= take;
       end
       if (gen_change) begin
+        ran_q   <= '0;
         waits_q <= '0;
       end else if (read_point_i) begin
-        waits_q <= req_i.start ? late : '0;
+        ran_q   <= req_i.start ? present : '0;
+        waits_q <= req_i.start ? late & ran_q : '0;
       end else if (begin_q) begin
         waits_q <= waits_q & active_q;
       end
@@ -499,7 +503,10 @@ module tic_track
   `TIC_TRACK_ASSERT(a_start_at_read_point, req_i.start |-> read_point_i)
   // A window of an old generation does not run, so no run starts on a generation change.
   `TIC_TRACK_ASSERT(a_start_in_generation, req_i.start |-> !gen_change)
-  `TIC_TRACK_ASSERT(a_change_drops, gen_change |=> waits_q == '0)
+  `TIC_TRACK_ASSERT(a_change_drops, gen_change |=> waits_q == '0 && ran_q == '0)
+  // A window is taken only between two read points that run its group.
+  `TIC_TRACK_ASSERT(a_wait_after_run, read_point_i |=> (waits_q & ~$past(ran_q)) == '0)
+  `TIC_TRACK_ASSERT(a_take_after_run, req_i.start |-> (take & ~ran_q) == '0)
   `TIC_TRACK_ASSERT(a_take_late, (take_q & ~late_q) == '0)
   `TIC_TRACK_ASSERT(a_wait_measured, begin_q |=> (waits_q & ~active_q) == '0)
   `TIC_TRACK_ASSERT(a_update_asked, result_o.done |-> (result_o.valid & ~present_q) == '0)

@@ -121,14 +121,21 @@ package tic_cal_model_pkg;
   endfunction
 
   // TRACKER
-  // What the tracker keeps from one read point to the next: y of the last run of each group, and
-  // whether that window waits to be taken.
+  // What the tracker keeps from one read point to the next: y of the last run of each group,
+  // whether the group ran, and whether that window waits to be taken.
   localparam int unsigned TRACK_LATE_SHIFT = 8;
 
   typedef struct {
     wide_t kept[LANES];
+    bit    ran[GROUPS];
     bit    waits[GROUPS];
   } track_memory_t;
+
+  // A change of the generation, which drops every window kept so far
+  function automatic void model_track_drop(inout track_memory_t memory);
+    memory.ran   = '{default: 1'b0};
+    memory.waits = '{default: 1'b0};
+  endfunction
 
   // y(m) of group g from the committed sums. Returns 0 when SP or SC_1 is zero.
   function automatic bit model_track_y(track_req_t request, acc_t [LANES-1:0][LAGS-1:0] msd,
@@ -249,14 +256,15 @@ package tic_cal_model_pkg;
 
   // One read point of the tracker, which runs the groups of request.groups when run is set. A late
   // group (s of at least TRACK_LATE_SHIFT) keeps its own y and is updated from the y that its last
-  // run kept, when that run was late too and the group's window waited. A change of the
-  // generation is modelled by clearing memory.waits.
+  // run kept, when that run was late too, found y, and the group also ran at the read point before
+  // it. A change of the generation is modelled by model_track_drop.
   function automatic track_result_t model_track(
       inout track_memory_t memory, input bit run, input track_req_t request,
       input acc_t [LANES-1:0][LAGS-1:0] msd, input acc_t [LANES-1:0] power,
       output wide_t ring[LANES], output wide_t yring[LANES]);
     track_result_t result = '0;
     bit waited[GROUPS];
+    bit ran_before[GROUPS];
     result.skew = request.skew;
     result.frac = request.frac;
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -265,7 +273,9 @@ package tic_cal_model_pkg;
     end
     for (int unsigned g = 0; g < GROUPS; g++) begin
       waited[g] = memory.waits[g];
+      ran_before[g] = memory.ran[g];
       memory.waits[g] = 1'b0;
+      memory.ran[g] = 1'b0;
     end
     if (!run) return result;
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -273,12 +283,13 @@ package tic_cal_model_pkg;
       bit measured;
       if (!group_present(request.mode, request.groups, g)) continue;
       measured = model_track_y(request, msd, power, g, y);
+      memory.ran[g] = 1'b1;
       if (request.shift[g] >= TRACK_LATE_SHIFT) begin
         if (waited[g]) model_track_update(request, g, memory.kept, result, ring, yring);
         for (int unsigned l = 0; l < LANES; l++) begin
           if (lane_group(request.mode, l) == 1'(g)) memory.kept[l] = y[l];
         end
-        memory.waits[g] = measured;
+        memory.waits[g] = measured && ran_before[g];
       end else if (measured) begin
         model_track_update(request, g, y, result, ring, yring);
       end

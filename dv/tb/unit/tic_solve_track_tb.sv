@@ -142,7 +142,7 @@ module tic_solve_track_tb;
     track_req.shift  = {5'($urandom_range(12, 1)), 5'($urandom_range(12, 1))};
     if (mode != last_mode) begin
       gen = gen + 1'b1;
-      memory.waits = '{default: 1'b0};
+      model_track_drop(memory);
       @(posedge clk);
       #0.1ns;
     end
@@ -208,7 +208,7 @@ module tic_solve_track_tb;
     msd = '0;
     power = '0;
     gen = '0;
-    memory.waits = '{default: 1'b0};
+    model_track_drop(memory);
     last_mode = MODE_SINGLE;
     rst_ni = 1'b0;
     repeat (4) @(posedge clk);

@@ -167,7 +167,7 @@ module tic_track_tb;
   // A new generation, which drops the window that waits
   task automatic change_generation();
     gen = gen + 1'b1;
-    memory.waits = '{default: 1'b0};
+    model_track_drop(memory);
     generation_changes++;
     @(posedge clk);
     #0.1ns;
@@ -180,7 +180,7 @@ module tic_track_tb;
       @(posedge clk);
       #0.1ns;
     end
-    memory.waits = '{default: 1'b0};
+    model_track_drop(memory);
     generation_changes++;
   endtask
 
@@ -220,7 +220,7 @@ module tic_track_tb;
       cycles++;
       if (change_in_run && cycles == change_at) begin
         gen = gen + 1'b1;
-        memory.waits = '{default: 1'b0};
+        model_track_drop(memory);
         generation_changes++;
       end
     end
@@ -357,7 +357,7 @@ module tic_track_tb;
     rst_ni = 1'b0;
     gen = '0;
     pending.delete();
-    memory.waits = '{default: 1'b0};
+    model_track_drop(memory);
     repeat ($urandom_range(3, 1)) @(posedge clk);
     #0.1ns;
     rst_ni = 1'b1;
@@ -383,30 +383,40 @@ module tic_track_tb;
   endtask
 
   // DIRECTED LATE RUNS
-  // A late window is taken by the next read point of its group only, and never across a read point
-  // that runs nothing (its next window failed) or a change of the generation, even one that brings
-  // the count back.
+  // A late window is taken by the next read point of its group only, and only when the read point
+  // before it ran the group too, early or late. A read point that runs nothing (a failed window) or a
+  // change of the generation, even one that brings the count back, drops the windows on both sides.
   task automatic late_runs();
     directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("late run with nothing waiting", 0);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run after the first run", 0);
     directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("late run taking the window before", 1);
     skip_read();
     directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("late run after a failed window", 0);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run on the window after the failed one", 0);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run with runs on both sides of the window", 1);
     change_generation();
     directed_request(MODE_SINGLE, 5'd9, 5'd9);
     run_case("late run after a generation change", 0);
     directed_request(MODE_SINGLE, 5'd9, 5'd9);
-    run_case("late run after a generation change, next window", 1);
+    run_case("late run on the first window after a generation change", 0);
+    directed_request(MODE_SINGLE, 5'd9, 5'd9);
+    run_case("late run on the second window after a generation change", 1);
     directed_request(MODE_SINGLE, 5'd3, 5'd3);
     run_case("early run after a late one", 0);
     directed_request(MODE_SINGLE, 5'd8, 5'd8);
     run_case("first late run after an early one", 0);
+    directed_request(MODE_SINGLE, 5'd8, 5'd8);
+    run_case("late run after an early run two windows before", 1);
     directed_request(MODE_DUAL, 5'd10, 5'd2);
     run_case("dual, group 0 late, group 1 early", 0);
     directed_request(MODE_DUAL, 5'd10, 5'd10);
-    run_case("dual, group 0 takes its window", 1);
+    run_case("dual, first window after the mode switch", 0);
     directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, both groups take, then a generation change", 2, 1'b1);
     directed_request(MODE_DUAL, 5'd11, 5'd11);
@@ -419,7 +429,18 @@ module tic_track_tb;
     directed_request(MODE_DUAL, 5'd11, 5'd11);
     run_case("dual, after a full turn of the generation", 0);
     directed_request(MODE_DUAL, 5'd11, 5'd11);
-    run_case("dual, next window after a full turn", 2);
+    run_case("dual, first window after a full turn", 0);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, second window after a full turn", 2);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    req.groups = 2'b01;
+    run_case("dual, group 1 not run", 1);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, group 1 back", 1);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, group 1 on the window after its gap", 1);
+    directed_request(MODE_DUAL, 5'd11, 5'd11);
+    run_case("dual, both groups take again", 2);
   endtask
 
   initial begin
@@ -433,7 +454,7 @@ module tic_track_tb;
     power = '0;
     gen = '0;
     read_point = 1'b0;
-    memory.waits = '{default: 1'b0};
+    model_track_drop(memory);
     rst_ni = 1'b0;
     repeat (4) @(posedge clk);
     #0.1ns;
