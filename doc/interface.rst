@@ -1426,7 +1426,8 @@ There is one clock domain and one hardware reset. Asserting ``rst_ni`` resets ev
 output register of the block at once, asynchronously. Sample and arithmetic pipeline registers and
 the RAM contents are not reset, and they reach no port or control decision before they are written. Release is synchronized through two flops: let r be the first rising edge at which
 ``rst_ni`` is sampled high; the block's logic leaves reset after edge r + 1, and slot 0 is sampled at edge
-r + 2. Slots before slot 0 are not taken and give TVALID low. They count as invalid slots with zero samples,
+r + 2. A low pulse that holds no rising edge resets the block in the same way, with r the first rising
+edge after the pulse. Slots before slot 0 are not taken and give TVALID low. They count as invalid slots with zero samples,
 so the derivative taps of slot 0 see zeros in frame -1 and slot 0 is flagged.
 
 During reset and the synchronizer's release cycles no port accepts a transfer. ``pready_o``, TVALID and

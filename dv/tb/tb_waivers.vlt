@@ -32,3 +32,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tic_tests_pkg.sv" -match "Bits of *"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tic_tests_pkg.sv" -match "Function variable is not used: 'data'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tic_tests_pkg.sv" -match "Function variable is not used: 'switch_slot'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tic_tests_pkg.sv" -match "Function variable is not used: 'freq'"
+
+// The reset pulse waits delays set at run time, which Verilator must schedule as possibly zero.
+lint_off -rule ZERODLY -file "*dv/tb/tic_env_stream.svh"

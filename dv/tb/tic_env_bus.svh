@@ -34,6 +34,7 @@ class tic_pin_monitor;
     pin_sample_t sample;
     sample.edge_count = vif.mon_cb.edge_count;
     sample.rst_ni = vif.mon_cb.rst_ni;
+    sample.rst_fell = vif.mon_cb.rst_fell;
     sample.in_valid = vif.mon_cb.in_valid;
     sample.in_sample = vif.mon_cb.in_sample;
     sample.in_ovr = vif.mon_cb.in_ovr;
@@ -75,8 +76,8 @@ endclass
 // (pready sampled high), the edge the specification calls k.
 // idle_chance and idle_max add 1 to idle_max idle cycles before a transfer with that chance.
 // idle_junk drives random address and data while PSEL is low.
-// A reset sampled during a transfer abandons it (PSEL drops, err is returned set and
-// last_aborted is set), as the master shares the block's reset.
+// A reset sampled during a transfer, or a reset pulse between two of its edges, abandons it (PSEL
+// drops, err is returned set and last_aborted is set), as the master shares the block's reset.
 //   tic_apb_driver apb = new(vif, rng);
 //   apb.write(16'h0004, 32'h1, err);  apb.read(16'h0008, data, err);
 class tic_apb_driver;
@@ -171,7 +172,7 @@ class tic_apb_driver;
     last_aborted = 1'b0;
     rdata = '0;
     err = 1'b0;
-    if (vif.drv_cb.rst_ni !== 1'b1) begin
+    if (vif.drv_cb.rst_ni !== 1'b1 || vif.drv_cb.rst_fell === 1'b1) begin
       abort(err);
       return;
     end
@@ -181,7 +182,7 @@ class tic_apb_driver;
     waited = 0;
     forever begin
       @(vif.drv_cb);
-      if (vif.drv_cb.rst_ni !== 1'b1) begin
+      if (vif.drv_cb.rst_ni !== 1'b1 || vif.drv_cb.rst_fell === 1'b1) begin
         abort(err);
         return;
       end

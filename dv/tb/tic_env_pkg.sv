@@ -8,6 +8,7 @@ package tic_env_pkg;
   typedef struct packed {
     longint                 edge_count;
     logic                   rst_ni;
+    logic                   rst_fell;     // rst_ni fell after the previous edge
     logic                   in_valid;
     adc_t [LANES-1:0]       in_sample;
     logic [LANES-1:0]       in_ovr;

@@ -349,6 +349,23 @@ class tic_env;
     release_edge = vif.edge_count;
   endtask
 
+  // Drops rst_ni for width, starting offset after a rising edge, and returns the first rising edge
+  // after the pulse, which the block takes as edge r. edges_inside counts the rising edges in the
+  // pulse.
+  task pulse_reset(realtime offset, realtime width, output longint release_edge,
+                   output int edges_inside);
+    longint first;
+    @(posedge vif.clk);
+    #(offset);
+    vif.rst_ni = 1'b0;
+    fe.settle = int'(SETTLE_RESET);
+    first = vif.edge_count;
+    #(width);
+    vif.rst_ni   = 1'b1;
+    release_edge = vif.edge_count;
+    edges_inside = int'(release_edge - first);
+  endtask
+
   task wait_cycles(int unsigned cycles);
     repeat (cycles) @(vif.drv_cb);
   endtask

@@ -1192,7 +1192,7 @@ package tic_model_pkg;
       longint  e = s.edge_count;
       x.known = seen_reset;
       for (int p = 0; p < M; p++) x.trim_code[p*TRIM_W+:TRIM_W] = 7'(CODE_RESET);
-      if (!seen_reset || !s.rst_ni || in_reset || e <= slot0_edge) return x;
+      if (!seen_reset || !s.rst_ni || s.rst_fell || in_reset || e <= slot0_edge) return x;
       x.slot = e - slot0_edge;
       x.out_slot = x.slot - PIPE_LATENCY;
       if (beat.exists(x.out_slot)) begin
@@ -1231,12 +1231,13 @@ package tic_model_pkg;
       longint e = s.edge_count;
       write_decision_t decision;
       bit written;
-      if (!s.rst_ni) begin
+      // A pulse between the previous edge and this one makes this edge r
+      if (!s.rst_ni || s.rst_fell) begin
         if (!in_reset) reset_count++;
         seen_reset = 1;
         in_reset   = 1;
         hw_reset();
-        return;
+        if (!s.rst_ni) return;
       end
       if (!seen_reset) return;
       if (in_reset) begin
@@ -2585,7 +2586,7 @@ package tic_model_pkg;
       model.advance(s, x);
 
       // latency from the first valid slot to the first valid beat
-      if (!s.rst_ni) begin
+      if (!s.rst_ni || s.rst_fell) begin
         first_in_edge  = -1;
         first_out_edge = -1;
       end else begin

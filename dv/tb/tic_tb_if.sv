@@ -5,6 +5,7 @@ interface tic_tb_if
 );
 
   logic                      rst_ni;
+  logic                      rst_fell;  // rst_ni fell since the last rising edge
 
   // CONVERTER CORE
   logic                      in_valid;
@@ -43,6 +44,16 @@ interface tic_tb_if
     forever @(posedge clk) edge_count <= edge_count + 1;
   end
 
+  // A low pulse between two rising edges is never sampled low, so its falling edge is held here
+  // until the next rising edge.
+  initial begin
+    rst_fell = 1'b0;
+    fork
+      forever @(negedge rst_ni) rst_fell = 1'b1;
+      forever @(posedge clk) rst_fell <= 1'b0;
+    join
+  end
+
   // DRIVE SIDE
   clocking drv_cb @(posedge clk);
     default input #1step output #0;
@@ -58,6 +69,7 @@ interface tic_tb_if
     output pstrb;
     output pprot;
     input rst_ni;
+    input rst_fell;
     input pready;
     input prdata;
     input pslverr;
@@ -70,6 +82,7 @@ interface tic_tb_if
   clocking mon_cb @(posedge clk);
     default input #1step;
     input rst_ni;
+    input rst_fell;
     input in_valid;
     input in_sample;
     input in_ovr;

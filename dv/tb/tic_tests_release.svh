@@ -39,7 +39,9 @@ class tic_reset_probe extends tic_pin_listener;
       if (release_at < 0) return;
       quiet = 1;
     end else if (sample.rst_ni === 1'b1) begin
-      if (in_reset) release_at = e;
+      // a pulse between two edges is never sampled low
+      if (!in_reset && sample.rst_fell === 1'b1) resets++;
+      if (in_reset || sample.rst_fell === 1'b1) release_at = e;
       in_reset = 0;
       if (release_at < 0) return;
       quiet = e <= release_at + 2;
@@ -221,8 +223,8 @@ endclass
 class tic_test_release_reset extends tic_release_test;
   int iterations;
 
-  function new(virtual tic_tb_if vif, longint unsigned seed);
-    super.new("release_reset", vif, seed);
+  function new(virtual tic_tb_if vif, longint unsigned seed, string test_name = "release_reset");
+    super.new(test_name, vif, seed);
     watchdog_cycles = 600000;
     iterations = 12;
   endfunction
@@ -425,6 +427,234 @@ class tic_test_release_reset extends tic_release_test;
          sb.model.stored_writes
          ));
     check(reset_probe.resets >= longint'(iterations) + 1, "every reset seen by the pin probe");
+    check(
+        reset_probe.checked > 0 && reset_probe.failed == 0, $sformatf(
+        "pins in reset and release: %0d checks, %0d failed", reset_probe.checked, reset_probe.failed
+        ));
+  endtask
+endclass
+
+// RESET PULSE WITH NO CLOCK EDGE
+// rst_ni drops for 200 ps between two rising edges, at offsets across the clock period. The pulses
+// come under full-range traffic with coefficients loaded, some with a second pulse in the release
+// cycles, then during calibration runs, then with an APB access set up in the release cycles or
+// in the first cycle after the block leaves reset. The first edge after a pulse is edge r.
+class tic_test_reset_pulse extends tic_test_release_reset;
+  realtime period;
+  realtime pulse_width;
+  int pulses;
+
+  function new(virtual tic_tb_if vif, longint unsigned seed);
+    super.new(vif, seed, "reset_pulse");
+    watchdog_cycles = 600000;
+    pulse_width = 200ps;
+    pulses = 0;
+  endfunction
+
+  task measure_period();
+    realtime start;
+    @(posedge vif.clk);
+    start = $realtime;
+    @(posedge vif.clk);
+    period = $realtime - start;
+  endtask
+
+  // Pulse starting from 5 ps after a rising edge (position 0) to ending 5 ps before the next one
+  // (position 1)
+  task pulse(real position, string tag, output longint r);
+    int edges_inside;
+    realtime offset = 5ps + position * (period - pulse_width - 10ps);
+    env.pulse_reset(offset, pulse_width, r, edges_inside);
+    release_edge = r;
+    pulses++;
+    check(edges_inside == 0, $sformatf(
+          "%s: no rising edge inside the pulse at %0.3f ns after edge %0d (%0d)",
+          tag,
+          offset,
+          r - 1,
+          edges_inside
+          ));
+  endtask
+
+  // Slot 0, the state every reset returns, the reset codes on strobe slot 0 and the flagged slots
+  // (want_flags < 0 leaves the flags to the scoreboard)
+  task check_release(string tag, longint r, int want_flags);
+    longint after[$];
+    wait_edge(r + 3);
+    model_sync();
+    check(slot0() == r + 2, $sformatf(
+          "%s: slot 0 at edge r + 2 (r = %0d, slot 0 at %0d)", tag, r, slot0()));
+    check_reset_state(tag);
+    after = flags.strobe_edges.find(edge_seen) with (edge_seen >= slot0());
+    check(after.size() >= 1 && after[0] == slot_edge(1), $sformatf(
+          "%s: reset codes strobed with strobe slot 0 (%0d strobes, first at edge %0d)",
+          tag,
+          after.size(),
+          (after.size() > 0) ? after[0] : -1
+          ));
+    wait_slot(16 + PIPE_LATENCY);
+    if (want_flags >= 0)
+      check(early_flags() == want_flags, $sformatf(
+            "%s: %0d of slots 0 to 15 flagged, expected %0d", tag, early_flags(), want_flags));
+  endtask
+
+  // Coefficients on every lane, so that the stale samples would show in the output
+  task load_coefficients();
+    int offset[LANES];
+    int gain  [LANES];
+    int skew  [LANES];
+    freeze(1);
+    if (rng.chance(0.4)) switch_mode_now(1);
+    stage_all(offset, gain, skew);
+    apply_now(3'b111);
+  endtask
+
+  // FULL-RANGE TRAFFIC
+  task traffic_pulses(int count);
+    real position[4] = '{0.0, 0.25, 0.5, 1.0};
+    env.traffic.source = TRAFFIC_PRBS;
+    for (int i = 0; i < count; i++) begin
+      longint r;
+      bit again = rng.chance(0.3);
+      real where = (i < 4) ? position[i] : rng.uniform();
+      string tag = $sformatf("pulse %0d at position %0.2f of the period", pulses, where);
+      env.traffic.gap_chance   = rng.chance(0.5) ? 0.05 : 0.0;
+      env.traffic.valid_enable = i != count - 1;
+      load_coefficients();
+      wait_slots(rng.range(1, 40));
+      note(tag);
+      flags.clear();
+      pulse(where, tag, r);
+
+      // every slot from slot 0 on is valid, so that only the reset flags slots
+      env.traffic.gap_chance   = 0.0;
+      env.traffic.valid_enable = 1'b1;
+      if (again) begin
+        wait_slots(rng.range(0, 1));
+        tag = $sformatf("%s, second pulse", tag);
+        pulse(rng.uniform(), tag, r);
+      end
+      env.fe.set_mode(1'b0, identity_map());
+      check_release(tag, r, int'(SETTLE_RESET) + 2);
+      wait_slots(rng.range(100, 300));
+    end
+  endtask
+
+  // CALIBRATION RUNS
+  task calibration_pulses(int count);
+    env.traffic.source = TRAFFIC_FRONTEND;
+    for (int i = 0; i < count; i++) begin
+      longint r;
+      string  where;
+      string  tag;
+      start_plane();
+      if (rng.chance(0.4)) switch_mode_now(1);
+      wait_decisions(rng.range(2, 8));
+      reach_point(rng.range(0, 4), where);
+      model_sync();
+      tag = $sformatf("pulse %0d %s", pulses, where);
+      note($sformatf(
+           "%s, state %0d, event busy %0d",
+           tag,
+           sb.model.seq[sb.model.mode][0].state,
+           sb.model.event_busy
+           ));
+      flags.clear();
+      pulse(rng.uniform(), tag, r);
+      env.fe.set_mode(1'b0, identity_map());
+      check_release(tag, r, int'(SETTLE_RESET) + 2);
+      read_plane_status();
+    end
+  endtask
+
+  // FIRST ACCESS
+  // The setup phase is sampled at edge r + 1, in the release cycles, or at edge r + 2, the first
+  // edge after the block leaves reset. Either transfer completes after its one wait state.
+  task access_pulses(int count);
+    real idle = env.apb.idle_chance;
+    env.traffic.source  = TRAFFIC_PRBS;
+    env.apb.idle_chance = 0.0;
+    for (int i = 0; i < count; i++) begin
+      longint r;
+      longint setup;
+      int action = (i < 6) ? i : rng.range(0, 5);
+      int want_flags = int'(SETTLE_RESET) + 2;
+      bit [31:0] data;
+      logic [31:0] rdata;
+      bit err;
+      string tag;
+      load_coefficients();
+      wait_slots(rng.range(1, 40));
+      flags.clear();
+      tag = $sformatf("pulse %0d, first access %0d", pulses, action);
+      pulse(rng.uniform(), tag, r);
+      setup = r + longint'(rng.range(1, 2));
+      if (setup == r + 2) wait_edge(r);
+      case (action)
+        0: env.apb.read(16'(ADDR_ID), rdata, err);
+        1: env.apb.write(16'(ADDR_IRQ_ENABLE), 32'h5A, err);
+        2: env.apb.write(16'(ADDR_APPLY), 32'h3, err);
+        3: env.apb.write(16'(ADDR_MODE), 32'h1, err);
+        4: env.apb.write(16'(ADDR_CTRL), 32'h3, err);
+        default: env.apb.write(16'(ADDR_TRIM_MOVE), 32'h1, err);
+      endcase
+      tag = $sformatf("%s set up at edge r + %0d", tag, setup - r);
+      note(tag);
+      check(!err && !env.apb.last_aborted, $sformatf("%s: completes without error", tag));
+      check(env.apb.last_edge == setup + 2, $sformatf(
+            "%s: completes at edge %0d, r = %0d", tag, env.apb.last_edge, r));
+
+      // a switch or a calibration reset on an early slot strobes and flags again
+      case (action)
+        0: check(rdata == {16'h5443, 8'(LANES), 8'h10}, $sformatf("%s: ID %08h", tag, rdata));
+        1: begin
+          rd_expect(ADDR_IRQ_ENABLE, 32'h5A);
+          wr(ADDR_IRQ_ENABLE, 0);
+        end
+        2: begin
+          rd(ADDR_STATUS, data);
+          check(data[6:5] == 1 && !data[2], $sformatf("%s: STATUS %08h, bank 1", tag, data));
+        end
+        3: begin
+          env.fe.set_mode(1'b1, identity_map());
+          want_flags = -1;
+          rd(ADDR_STATUS, data);
+          check(data[0] && !data[1], $sformatf("%s: STATUS %08h, dual-input mode", tag, data));
+        end
+        4: begin
+          want_flags = -1;
+          rd_expect(ADDR_CTRL, 1);
+        end
+        default: begin
+          rd(ADDR_ERR, data);
+          check(data[ERR_MOVE_REFUSED], $sformatf("%s: ERR %08h, move refused", tag, data));
+        end
+      endcase
+      check_release(tag, r, want_flags);
+      if (action != 3) env.fe.set_mode(1'b0, identity_map());
+      wait_slots(rng.range(50, 200));
+    end
+    env.apb.idle_chance = idle;
+  endtask
+
+  virtual task body();
+    reset_probe = new();
+    env.mon.add_listener(reset_probe);
+    env.fe.randomize_mismatch(0.02, 0.015, 8.0, 0.1);
+    env.fe.noise_rms = 1.0;
+    tone_inputs(1500.0);
+    env.traffic.sync_period = 0;
+    measure_period();
+    hw_reset();
+    traffic_pulses(8);
+    calibration_pulses(6);
+    access_pulses(8);
+    env.traffic.source = TRAFFIC_FRONTEND;
+    start_plane();
+    wait_decisions(4);
+    read_plane_status();
+    note($sformatf("%0d pulses, %0d resets seen by the pin probe", pulses, reset_probe.resets));
+    check(reset_probe.resets == longint'(pulses) + 1, "every pulse seen by the pin probe");
     check(
         reset_probe.checked > 0 && reset_probe.failed == 0, $sformatf(
         "pins in reset and release: %0d checks, %0d failed", reset_probe.checked, reset_probe.failed
@@ -910,6 +1140,10 @@ function automatic tic_test release_test_for(string name, virtual tic_tb_if vif,
   case (name)
     "release_reset": begin
       tic_test_release_reset t = new(vif, seed);
+      return t;
+    end
+    "reset_pulse": begin
+      tic_test_reset_pulse t = new(vif, seed);
       return t;
     end
     "release_collide": begin
