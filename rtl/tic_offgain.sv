@@ -232,9 +232,27 @@ module tic_offgain
 
   assign live = live_q[OFFGAIN_LAT-1];
 
+  // The sample stages of tic_ingest behind its input register have no reset. A reset pulse with no
+  // clock edge leaves them only the two release edges of the synchronizer, which flush two of the
+  // three, so invalid frames are checked for zeros once every stage has been loaded after release.
+  localparam int unsigned INGEST_SAMPLE_STAGES = INGEST_LAT - 1;
+
+  logic [INGEST_SAMPLE_STAGES-1:0] flushed_q;
+  logic flushed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= '0;
+    end else begin
+      flushed_q <= {flushed_q[INGEST_SAMPLE_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign flushed = flushed_q[INGEST_SAMPLE_STAGES-1];
+
   `TIC_OFFGAIN_ASSERT(a_meta_known, !$isunknown(frame_i.meta))
   `TIC_OFFGAIN_ASSERT(a_invalid_frame_zero,
-                      !frame_i.meta.valid |-> frame_i.sample == '0 && frame_i.clip == '0)
+                      flushed && !frame_i.meta.valid |-> frame_i.sample == '0 && frame_i.clip == '0)
   `TIC_OFFGAIN_ASSERT(a_disc_groups_equal, frame_o.disc == '0 || frame_o.disc == '1)
   `TIC_OFFGAIN_ASSERT(a_disc_valid_only, !frame_o.meta.valid |-> frame_o.disc == '0)
   `TIC_OFFGAIN_ASSERT(a_meta_latency, live |-> frame_o.meta == $past(frame_i.meta, OFFGAIN_LAT))
