@@ -77,6 +77,7 @@ module tic_calseq
   pass_state_e [MODES-1:0][GROUPS-1:0] pass_state_q;
   logic [MODES-1:0][GROUPS-1:0][PASS_W-1:0] passes_q;
   logic [MODES-1:0][GROUPS-1:0][SETTLED_W-1:0] settled_q;
+  logic [GROUPS-1:0][PASS_W-1:0] pass_limit_q;  // ACQ_PASSES of the window whose event was accepted
 
   // Landing to clear
   logic [LAND_DELAY-1:0] land_delay_q;
@@ -130,6 +131,7 @@ module tic_calseq
   logic [1:0] write_kind;
   logic write_group;
   logic write_valid;
+  logic written_q;  // a write-back was presented for this window
 
   // Event
   logic [GROUPS-1:0] acquire_ready;
@@ -391,7 +393,19 @@ module tic_calseq
     auto_event_o.learn_shift   = cfg.learn_shift;
   end
 
-  assign loop_commit_o = at_event && (loops_q != '0 || (track_q & track_hold_q.valid) != '0);
+  // The commit follows a presented write-back, stored or dropped. A late run with no window waiting
+  // presents none.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+    end else if (at_read) begin
+      written_q <= 1'b0;
+    end else if (loop_write_o.valid) begin
+      written_q <= 1'b1;
+    end
+  end
+
+  assign loop_commit_o = at_event && written_q;
 
   // LANDING TO CLEAR
   // C restarts with the first window whose first slot is not before the landing slot. tic_msd
@@ -411,12 +425,26 @@ module tic_calseq
   end
 
   // CALIBRATION STATES
+  // ACQ_PASSES is kept from the accepted event, because in the large build the next window's
+  // registers replace cfg before the landing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_limit_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (pass_accepted[g]) begin
+          pass_limit_q[g] <= cfg.acq_passes;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       acq_done[g] = auto_status_i.landed && auto_status_i.landed_acquire &&
                     auto_status_i.landed_groups[g] && state_q[mode][g] == CAL_ACQUIRE &&
                     pass_state_q[mode][g] == PASS_WAIT &&
-                    passes_q[mode][g] + 1'b1 >= cfg.acq_passes;
+                    passes_q[mode][g] + 1'b1 >= pass_limit_q[g];
     end
   end
 
@@ -682,6 +710,28 @@ module tic_calseq
       a_repeat_acquire,
       event_cycle && restart_seen_q && !restart_now |-> ((acquire_d ^ acquire_q) & ~land_clear) == '0)
 
+  // The window's registers hold through its schedule, so every read up to the event is its own.
+  `TIC_CALSEQ_ASSERT(a_window_cfg_held, busy_q |-> $stable(cfg))
+
+  // A loop commit follows exactly the windows with a write-back presented, stored or dropped.
+  logic [GROUPS-1:0] skew_groups;
+  logic [ LANES-1:0] og_presented;
+  logic [ LANES-1:0] skew_presented;
+
+  assign skew_groups = track_q & track_hold_q.valid;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      og_presented[l]   = og_result_i.valid[l] && loops_q[lane_group(mode_q, l)];
+      skew_presented[l] = skew_groups[lane_group(mode_q, l)];
+    end
+  end
+
+  `TIC_CALSEQ_ASSERT(a_commit_after_write,
+                     loop_commit_o |-> og_presented != '0 || skew_presented != '0)
+  `TIC_CALSEQ_ASSERT(a_write_commits,
+                     at_event && (og_presented != '0 || skew_presented != '0) |-> loop_commit_o)
+
   // A window of an old generation that completes a pass is not solved, and the pass repeats with
   // a clear at the next window start.
   for (genvar g = 0; g < GROUPS; g++) begin : g_lapsed_check
@@ -694,6 +744,10 @@ module tic_calseq
                     msd_i.count[g] >= ELIG_COUNT_W'(1 << cfg.block_log2);
 
     `TIC_CALSEQ_ASSERT(a_lapsed_pass, lapsed |-> !solve_d[g] ##1 clear_q[g] && stale_q[g])
+
+    // The pass count at a landing is compared with ACQ_PASSES of the window whose event it is.
+    `TIC_CALSEQ_ASSERT(a_pass_limit_of_window,
+                       pass_accepted[g] |=> pass_limit_q[g] == $past(cfg.acq_passes))
   end
 
   `undef TIC_CALSEQ_ASSERT
