@@ -868,8 +868,9 @@ running.
 - ACQUIRE: a pass starts by clearing C at the next window start. The pass is complete on a window that
   qualifies with a committed count of at least 2^b. The solver then runs, and its event is requested at
   edge E + CAL_EVENT. When the event is accepted the group waits for its landing, the pass count then
-  increments, and the group starts its next pass or, after ``ACQ_PASSES`` passes, enters TRACK and sets
-  ``IRQ_STATUS.ACQ_DONE`` at the edge after the landing slot. A pass whose event is not accepted, or whose
+  increments, and the group starts its next pass or, after ``ACQ_PASSES`` passes, ``ACQ_PASSES`` being
+  that of the window that completed the pass, enters TRACK and sets ``IRQ_STATUS.ACQ_DONE`` at the edge
+  after the landing slot. A pass whose event is not accepted, or whose
   result is dropped, is repeated. A pass cut by a mode switch or a calibration reset after its read
   point makes no repeat clear, because the restart clears the estimators and sets the new mode's bank
   level. Its own context repeats it when the mode returns (a calibration reset returns it to SETTLE).
@@ -1027,8 +1028,8 @@ FREEZE as it stands after edge t - 1 drops a write-back stored at edge t, so fre
 a schedule leaves part of a window's update. The
 offset and gain of every lane whose loops ran, and the skew of every lane whose tracker made an update, are written
 in the schedule of the table under Windows, even when unchanged. At edge E + CAL_EVENT the plane requests
-a deferrable loop commit when it wrote anything for this window (first considered for slot
-E + CAL_EVENT itself), and requests at most one automatic trim
+a deferrable loop commit when it presented any write-back for this window, whether the port stores it
+or drops it (first considered for slot E + CAL_EVENT itself), and requests at most one automatic trim
 event: the acquisition event of a group whose pass completed (group 0 first), or else a tracking event.
 
 A tracking event covers every channel m other than the reference of the groups whose tracker ran, with
