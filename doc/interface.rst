@@ -1036,7 +1036,7 @@ Write-backs use the working-set write port with the epoch read at edge E + 48, s
 software apply, a mode switch, a calibration reset or a trim event start or landing has come between.
 FREEZE as it stands after edge t - 1 drops a write-back stored at edge t, so freezing in the middle of
 a schedule leaves part of a window's update. The
-offset and gain of every lane whose loops ran, and the skew of every lane whose tracker made an update, are written
+offset and gain of every lane whose loops took a window, and the skew of every lane whose tracker made an update, are written
 in the schedule of the table under Windows, even when unchanged. At edge E + CAL_EVENT the plane requests
 a deferrable loop commit when it presented any write-back for this window, whether the port stores it
 or drops it (first considered for slot E + CAL_EVENT itself), and requests at most one automatic trim
