@@ -296,6 +296,7 @@ class tic_window;
   bit loops_ran[2];
   bit tracker_ran[2];
   bit tracker_took[2];  // the run updated d from a window
+  bit presented;  // a write-back was presented for the window, stored or dropped
   bit solved[2];
   int solve_code[M];
   longint solve_total[M];  // d + s at the read point, the base of the held pair
@@ -343,6 +344,7 @@ class tic_window;
       solve_total[l] = 0;
       solve_estimate[l] = 0;
     end
+    presented = 0;
     request_acquire = 0;
     request_track = 0;
     request_group = 0;

@@ -1835,6 +1835,7 @@ package tic_model_pkg;
       wb.mode = w.mode;
       wb.epoch = w.read_epoch;
       write_backs.push_back(wb);
+      w.presented = 1;
     endfunction
 
     // Acquisition pass of one group: solve and split at the read point
@@ -2035,8 +2036,9 @@ package tic_model_pkg;
       foreach (w.request_skew[l]) w.request_skew[l] = work[mode].skew[l];
       event_window = w;
 
-      // The loop commit requested at edge k is first considered for slot k itself
-      if (w.loops_ran[0] || w.loops_ran[1]) loop_commit_pending = 1;
+      // The loop commit requested at edge k is first considered for slot k itself. A late run
+      // with no window waiting presents nothing, so it requests no commit.
+      if (w.presented) loop_commit_pending = 1;
     endfunction
 
     function void repeat_pass(int m, int g);
