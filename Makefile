@@ -196,7 +196,7 @@ rmse-long:
 # that is not marked known.
 REGRESS_LIST ?= dv/regress.list
 REGRESS_TESTS := cal_spurs_single cal_spurs_dual cal_rmse_single cal_rmse_dual cal_corners_single \
-	cal_corners_dual cal_switch_back cal_midway track_drift_single track_drift_dual
+	cal_corners_dual cal_corner_end cal_switch_back cal_midway track_drift_single track_drift_dual
 REGRESS_TIMEOUT ?= 7200
 
 .PHONY: regress

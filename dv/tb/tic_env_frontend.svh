@@ -18,7 +18,8 @@
 //   SRC_WHITE   white Gaussian noise, drawn fresh at every instant
 //   SRC_SILENCE zero
 // noise_rms adds white converter noise per conversion. Clipping bursts scale the input of every
-// group by a gain over a range of slots. A drift ramps skew[p] by drift_rate[p] Ts on every slot
+// group by a gain over a range of slots, and a scheduled input change replaces the input of a group
+// from its slot on. A drift ramps skew[p] by drift_rate[p] Ts on every slot
 // from drift_first to drift_last (none by default). effective_skew(p) and channel_skew(l) give the
 // sampling error left after the landed codes, which is what the block's skew estimates should
 // approach.
@@ -70,6 +71,7 @@ class tic_frontend;
 
   // Clipping bursts, scheduled and periodic
   burst_t bursts[$];
+  input_change_t input_changes[$];
   longint burst_period;
   longint burst_length;
   real burst_gain;
@@ -179,6 +181,11 @@ class tic_frontend;
     bursts.push_back('{slot: first_slot, length: length, gain: scale});
   endfunction
 
+  // The input of a group changes on the frame of the change's slot
+  function void schedule_input(input_change_t change);
+    input_changes.push_back(change);
+  endfunction
+
   // Ramp the skew of lane p by rate[p] Ts per slot on slots first_slot to last_slot
   function void set_drift(real rate[LANES], longint first_slot, longint last_slot);
     drift_rate  = rate;
@@ -248,6 +255,12 @@ class tic_frontend;
     while (landings.size() > 0 && landings[0].slot <= slot) begin
       for (int p = 0; p < LANES; p++) code[p] = int'(landings[0].code[p]);
       void'(landings.pop_front());
+    end
+    for (int i = 0; i < input_changes.size();) begin
+      if (input_changes[i].slot <= slot) begin
+        take_input(input_changes[i]);
+        input_changes.delete(i);
+      end else i++;
     end
     burst = burst_scale(slot);
     if (slot >= drift_first && slot <= drift_last) begin
@@ -375,6 +388,17 @@ class tic_frontend;
   local function void rebase();
     time0 = time0 + real'(channels()) * real'(frame_count - mode_frame0);
     mode_frame0 = frame_count;
+  endfunction
+
+  local function void take_input(input_change_t change);
+    case (change.source)
+      SRC_TONES: begin
+        set_silence(change.group);
+        add_tone(change.group, change.tone.amp, change.tone.freq, change.tone.phase);
+      end
+      SRC_WHITE: set_white(change.group, change.rms);
+      default:   set_silence(change.group);
+    endcase
   endfunction
 
   local function real burst_scale(longint slot);

@@ -71,6 +71,15 @@ package tic_env_pkg;
     real    gain;
   } burst_t;
 
+  // Input of a group from a slot on: one tone, white noise of rms, or silence
+  typedef struct {
+    longint     slot;
+    int         group;
+    input_src_e source;
+    tone_t      tone;
+    real        rms;
+  } input_change_t;
+
   // Directory for run outputs (+OUTDIR=<dir>, build/test by default)
   function automatic string run_dir();
     string dir;

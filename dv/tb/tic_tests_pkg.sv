@@ -4815,6 +4815,7 @@ package tic_tests_pkg;
   `include "tic_tests_release.svh"
   `include "tic_tests_hazards.svh"
   `include "tic_tests_fold.svh"
+  `include "tic_tests_corner_end.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4924,6 +4925,7 @@ package tic_tests_pkg;
         if (test == null) test = release_test_for(name, vif, longint'(seed));
         if (test == null) test = hazards_test_for(name, vif, longint'(seed));
         if (test == null) test = fold_test_for(name, vif, longint'(seed));
+        if (test == null) test = corner_end_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
