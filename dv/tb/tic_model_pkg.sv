@@ -379,17 +379,23 @@ package tic_model_pkg;
     learner_t learner[2][M];
     int frac[2][M];
     int loop_count[2][2];  // offset and gain loop runs per mode and group
-    // Late loop runs: the window before the last decided one, and which windows wait
+    // Late loop runs: the window before the last decided one, which windows wait, and whether the
+    // loops ran on the window before each with no restart between
     tic_window og_held_window;
     tic_window og_prev_window;
     bit og_held_waits[2];
     bit og_prev_waits[2];
+    bit og_held_ran[2];
+    bit og_held_guarded[2];
     bit og_restart_seen;
-    // Late tracker runs: y of the last run of each group, whether it waits, and the generation
-    // changes counted up to that run
+    // Late tracker runs: y of the last run of each group, whether it waits, whether the tracker
+    // ran at the decision before it, and the generation changes counted up to each run
     wide_t track_kept[2][];
     bit track_waits[2];
-    longint track_wait_gens[2];
+    bit track_ran[2];
+    longint track_ran_gens[2];
+    bit track_before_ran[2];
+    longint track_before_gens[2];
     longint gen_changes;
     int offset_frac[2][M];
     int gain_frac[2][M];
@@ -1287,8 +1293,12 @@ package tic_model_pkg;
       og_prev_window = null;
       og_held_waits = '{0, 0};
       og_prev_waits = '{0, 0};
+      og_held_ran = '{0, 0};
+      og_held_guarded = '{0, 0};
       og_restart_seen = 0;
       track_waits = '{0, 0};
+      track_ran = '{0, 0};
+      track_before_ran = '{0, 0};
       gen_changes = 0;
       for (int l = 0; l < M; l++) begin
         for (int lag = 0; lag < 3; lag++) snap_c[l][lag] = 0;
@@ -1662,8 +1672,10 @@ package tic_model_pkg;
 
       w.read_epoch = epoch;
       for (int g = 0; g < 2; g++) begin
-        og_prev_waits[g] = og_held_waits[g] && !og_restart_seen;
+        og_prev_waits[g] = og_held_waits[g] && og_held_guarded[g] && !og_restart_seen;
+        og_held_guarded[g] = og_held_ran[g] && !og_restart_seen;
         og_held_waits[g] = 0;
+        og_held_ran[g] = 0;
       end
       og_restart_seen = 0;
       og_prev_window = og_held_window;
@@ -1675,14 +1687,20 @@ package tic_model_pkg;
           if (!og_late(w, g)) offset_gain_loops(w, w, g);
           else if (og_prev_waits[g]) offset_gain_loops(w, og_prev_window, g);
           og_held_waits[g] = og_late(w, g);
+          og_held_ran[g] = 1;
           if (loop_count[w.mode][g] < LOOP_COUNT_MAX) loop_count[w.mode][g]++;
         end
       end
-      // A window waits for the tracker's next read point, which takes it only when the group
-      // runs again and the generation has not changed since.
+      // A window waits for the tracker's next read point, which takes it only when the tracker
+      // ran on the group at the decision before it too, and the generation has not changed since
+      // that run.
       for (int g = 0; g < 2; g++) begin
-        track_waited[g] = track_waits[g] && track_wait_gens[g] == gen_changes;
-        track_waits[g]  = 0;
+        track_waited[g] = track_waits[g] && track_before_ran[g] &&
+            track_before_gens[g] == gen_changes;
+        track_before_ran[g] = track_ran[g];
+        track_before_gens[g] = track_ran_gens[g];
+        track_waits[g] = 0;
+        track_ran[g] = 0;
       end
       if (!w.cfg.enable || freeze) return;
 
@@ -1727,7 +1745,8 @@ package tic_model_pkg;
     endfunction
 
     // From loop gains of 2^-4 on, the loops of a group take the window decided before this one,
-    // and only when that window ran too, so a window followed by one that fails is never taken.
+    // and only when the loops ran on that window and on the one before it, so a window next to
+    // one that fails is never taken.
     function bit og_late(tic_window w, int g);
       return og_loop_shift(w, g, w.cfg.offset_shift) >= 4 && og_loop_shift(w, g, w.cfg.gain_shift) >= 4;
     endfunction
@@ -1923,13 +1942,14 @@ package tic_model_pkg;
         used = track_kept[g];
         track_kept[g] = y;
         track_waits[g] = measured;
-        track_wait_gens[g] = gen_changes;
       end else begin
         update = measured;
         used   = y;
       end
       w.tracker_ran[g] = 1;
       w.tracker_took[g] = update;
+      track_ran[g] = 1;
+      track_ran_gens[g] = gen_changes;
       seq[w.mode][g].track_settled = shift == w.cfg.track_floor;
       if (update) begin
         track_apply(used, k_size, w.cfg.filter[w.mode], shift, skew, fraction, skew_next,
