@@ -213,6 +213,7 @@ class tic_test_loop_commit_late extends tic_cal_test;
   localparam bit [31:0] RampGains = 32'h0009_0101;
 
   bit [31:0] og_gain;
+  tic_window before;  // the run before previous
   tic_window previous;
   bit previous_late;
   longint restart;
@@ -224,6 +225,7 @@ class tic_test_loop_commit_late extends tic_cal_test;
 
   task start_plane(bit [31:0] gains);
     og_gain  = gains;
+    before   = null;
     previous = null;
     restart  = 0;
     hw_reset();
@@ -256,7 +258,10 @@ class tic_test_loop_commit_late extends tic_cal_test;
     count = sb.model.loop_count[w.mode][0] - 1;
     late = late_run(count);
     presented = !late || (previous != null && previous_late && previous.mode == w.mode &&
-                          w.first == previous.last + 1 && previous.first >= restart);
+                          w.first == previous.last + 1 && before != null &&
+                          before.mode == w.mode && previous.first == before.last + 1 &&
+                          before.first >= restart);
+    before = previous;
     previous = w;
     previous_late = late;
   endtask
@@ -329,7 +334,8 @@ class tic_test_loop_commit_late extends tic_cal_test;
     // Late from the first run
     start_plane(LateGains);
     run_and_check("first window", 0, 0);
-    run_and_check("second window", 1);
+    run_and_check("second window", 0);
+    run_and_check("third window", 1);
 
     // Calibration reset
     wr(ADDR_CTRL, 32'h2);
@@ -341,15 +347,18 @@ class tic_test_loop_commit_late extends tic_cal_test;
     check(!sb.model.cal_pending, "calibration reset taken");
     restart = sb.model.event_strobe_slot;
     run_and_check("after the calibration reset", 0);
-    run_and_check("second window after the calibration reset", 1);
+    run_and_check("second window after the calibration reset", 0);
+    run_and_check("third window after the calibration reset", 1);
 
     // Mode switches, into a mode whose loops have not run and back to one whose loops have
     restart_by_switch(1);
     run_and_check("dual-input mode", 0);
-    run_and_check("second window in dual-input mode", 1);
+    run_and_check("second window in dual-input mode", 0);
+    run_and_check("third window in dual-input mode", 1);
     restart_by_switch(0);
     run_and_check("back in single-input mode", 0);
-    run_and_check("second window back in single-input mode", 1);
+    run_and_check("second window back in single-input mode", 0);
+    run_and_check("third window back in single-input mode", 1);
 
     // Ramp into late runs, checked from the last early run to the first run that takes a window
     start_plane(RampGains);
