@@ -413,7 +413,8 @@ endclass
 // 3. LATE TRACKER ACROSS A FULL GENERATION CYCLE
 // At a tracker gain of 2^-8 the run of a window takes the window kept by the previous run. 512
 // EST_CTRL writes that alternate EST_REF and return it to its value bring a 9-bit generation back
-// to where it was, yet the window between them is not taken.
+// to where it was, yet the window before the writes is not taken, and neither is the window that
+// holds them.
 class tic_test_hazard_track_late extends tic_hazard_test;
   localparam int LongWindow = 11;
 
@@ -446,6 +447,7 @@ class tic_test_hazard_track_late extends tic_hazard_test;
     tic_window taken;
     tic_window skipped;
     tic_window resumed;
+    tic_window after;
     int skew_before[LANES];
     int skew_after[LANES];
     int gen_before;
@@ -494,10 +496,17 @@ class tic_test_hazard_track_late extends tic_hazard_test;
 
     note($sformatf("%s: 512 advances up to slot %0d, window %0d measured and the kept one dropped",
                    tag, burst_end, skipped.last));
+
+    // The advances also came after the read point before the skipped window's run, so the next
+    // run does not take that window either
     next_track_run(resumed);
     if (resumed == null) return;
-    check(resumed.first == skipped.last + 1 && resumed.tracker_took[0], $sformatf(
-          "%s: the next run takes window %0d", tag, skipped.last));
+    check(resumed.first == skipped.last + 1 && !resumed.tracker_took[0], $sformatf(
+          "%s: the next run does not take window %0d", tag, skipped.last));
+    next_track_run(after);
+    if (after == null) return;
+    check(after.first == resumed.last + 1 && after.tracker_took[0], $sformatf(
+          "%s: the run after it takes window %0d", tag, resumed.last));
   endtask
 
   virtual task body();

@@ -3254,9 +3254,11 @@ package tic_tests_pkg;
     endtask
 
     // The working set is read after the write-backs of every window, until each group has run its
-    // loops on the count after its first late run. The run before the first late run takes its own
-    // window, the first late run takes none and leaves the working set as it is, and the run after
-    // it takes the window of the first late run.
+    // loops on the second count after its first late run. The run before the first late run takes
+    // its own window. A late run takes the window before it only when the loops ran late on that
+    // window and also ran on the window before that one. So the first late run takes none and leaves
+    // the working set as it is, and when the loops are late from their first run the second run
+    // takes none either.
     task check_late_start(string tag);
       int late = first_late_count();
       int groups = LANES / channels();
@@ -3266,7 +3268,10 @@ package tic_tests_pkg;
       int gain_before[LANES];
       int offset_after[LANES];
       int gain_after[LANES];
-      bit seen[2][3];
+      bit seen[2][4];
+      bit ran_last[2];  // the loops ran on the window before
+      bit late_last[2];  // and ran late
+      bit ran_before[2];  // the loops ran on the window before that one
       bit done = 0;
       bit [31:0] data;
       longint last_window;
@@ -3278,7 +3283,12 @@ package tic_tests_pkg;
       read_offsets_gains(offset_before, gain_before);
       offset_after = offset_before;
       gain_after   = gain_before;
-      for (int g = 0; g < 2; g++) seen[g] = '{0, 0, 0};
+      for (int g = 0; g < 2; g++) begin
+        seen[g] = '{0, 0, 0, 0};
+        ran_last[g] = 0;
+        late_last[g] = 0;
+        ran_before[g] = 0;
+      end
       model_sync();
       last_window = (sb.model.last_decision == null) ? -1 : sb.model.last_decision.last;
       for (int i = 0; i < late + 40 && !done; i++) begin
@@ -3305,44 +3315,50 @@ package tic_tests_pkg;
         done = 1;
         for (int g = 0; g < groups; g++) begin
           int now = int'(data[16*g+:16]);
+          bit ran = now == previous[g] + 1;
           bit changed = 0;
           for (int c = 0; c < k; c++)
           if (offset_after[g*k+c] != offset_before[g*k+c] || gain_after[g*k+c] != gain_before[g*k+c])
             changed = 1;
-          if (now == previous[g] + 1 && previous[g] >= late - 1 && previous[g] <= late + 1) begin
+          if (ran && previous[g] >= late - 1 && previous[g] <= late + 2) begin
             int run = previous[g] - late + 1;
+            bit takes = previous[g] < late || (late_last[g] && ran_before[g]);
             seen[g][run] = 1;
-            if (run == 1)
-              check(!changed, $sformatf(
-                    "%s group %0d: the first late run (n = %0d) takes no window and writes nothing",
-                    tag,
-                    g,
-                    previous[g]
-                    ));
-            else
+            if (takes)
               check(changed, $sformatf(
                     "%s group %0d: the run at n = %0d takes a window and moves the working set",
                     tag,
                     g,
                     previous[g]
                     ));
+            else
+              check(!changed, $sformatf(
+                    "%s group %0d: the late run at n = %0d takes no window and writes nothing",
+                    tag,
+                    g,
+                    previous[g]
+                    ));
           end
+          ran_before[g] = ran_last[g];
+          ran_last[g] = ran;
+          late_last[g] = ran && previous[g] >= late;
           previous[g] = now;
-          if (now <= late + 1) done = 0;
+          if (now <= late + 2) done = 0;
         end
         offset_before = offset_after;
         gain_before   = gain_after;
       end
       for (int g = 0; g < groups; g++)
-        check(seen[g][1] && seen[g][2] && (late == 0 || seen[g][0]), $sformatf(
-              "%s group %0d: runs at n = %0d to %0d each seen alone (%0d%0d%0d)",
+        check(seen[g][1] && seen[g][2] && seen[g][3] && (late == 0 || seen[g][0]), $sformatf(
+              "%s group %0d: runs at n = %0d to %0d each seen alone (%0d%0d%0d%0d)",
               tag,
               g,
               late - 1,
-              late + 1,
+              late + 2,
               seen[g][0],
               seen[g][1],
-              seen[g][2]
+              seen[g][2],
+              seen[g][3]
               ));
     endtask
 
