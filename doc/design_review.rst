@@ -451,3 +451,46 @@ says. They are kept here so that every fix has its test.
        window with the block measured before the change.
      - Such a pass is not solved and is repeated with a clear.
      - ``hazard_generation`` with ``+KEEP_PASS``.
+   * - F21
+     - high
+     - A tone at fs/M for six windows that ends 70 slots into the seventh, with calibration running: the
+       six windows fail, the seventh passes because the tone is a minority of it, the eighth passes,
+       and the late loops and the late tracker take the seventh. The tone lands in every channel's
+       window mean, and the spurs eight windows later were -64.7 dBc (large) and -63.8 dBc (small,
+       tone ending 90 slots in). The rule of F11 and F14 guards the window where a failing input
+       starts, not the one where it ends.
+     - A late run takes a window only when the loops (or the tracker) of its group also ran on the
+       window before it, with no restart (loops) or generation advance (tracker) from that window's
+       read point to the run's own.
+     - ``cal_corner_end`` (both builds, the case above and random corner sequences that start and end
+       at random slots), units ``tic_offgain_tb`` and ``tic_track_tb`` (a window after failing ones
+       not taken, windows between runs taken, restarts and generation changes between k - 2 and
+       k - 1).
+   * - F22
+     - medium
+     - Large build: ``ACQ_PASSES`` written after edge S + 16 of the window that completes a pass was
+       still used at that pass's landing, because the landing comes after the next window's registers
+       have replaced the window's own. With 1 changed to 3 the group stayed in ACQUIRE, while the
+       small build entered TRACK.
+     - ``ACQ_PASSES`` is kept when the pass's event is accepted and compared at the landing. Every other
+       window register is read by the event cycle at the latest.
+     - ``acq_passes_window`` (both builds, write edge swept over the pass window and the next, both
+       directions).
+   * - F23
+     - low
+     - A late offset and gain run with no window waiting wrote nothing but still requested a loop
+       commit, which held a bank for 12 slots and delayed immediate applies, switches and calibration
+       resets.
+     - The loop commit is requested only when a write-back was presented for the window, whether the
+       port stores it or drops it.
+     - ``loop_commit_late`` (the first late run, the first after a restart and the first of the ramp,
+       both builds).
+   * - F24
+     - low
+     - A low pulse on ``rst_ni`` that holds no rising clock edge: on the first edge after release the
+       frame at tic_offgain's input still carried samples from before the reset with valid low, and
+       the assertion that invalid frames are zero stopped the simulation. No output was wrong.
+     - The assertion is checked once every unreset ingest stage has been loaded after release. Every
+       other assertion on unreset pipeline data was run against such a pulse.
+     - ``reset_pulse`` (pulses at offsets across the clock period, in calibration, with an APB access
+       in the first cycles after release, both builds).

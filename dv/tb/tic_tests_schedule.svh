@@ -213,7 +213,7 @@ class tic_test_loop_commit_late extends tic_cal_test;
   localparam bit [31:0] RampGains = 32'h0009_0101;
 
   bit [31:0] og_gain;
-  tic_window before;  // the run before previous
+  tic_window older;  // the run before previous
   tic_window previous;
   bit previous_late;
   longint restart;
@@ -225,7 +225,7 @@ class tic_test_loop_commit_late extends tic_cal_test;
 
   task start_plane(bit [31:0] gains);
     og_gain  = gains;
-    before   = null;
+    older    = null;
     previous = null;
     restart  = 0;
     hw_reset();
@@ -258,10 +258,10 @@ class tic_test_loop_commit_late extends tic_cal_test;
     count = sb.model.loop_count[w.mode][0] - 1;
     late = late_run(count);
     presented = !late || (previous != null && previous_late && previous.mode == w.mode &&
-                          w.first == previous.last + 1 && before != null &&
-                          before.mode == w.mode && previous.first == before.last + 1 &&
-                          before.first >= restart);
-    before = previous;
+                          w.first == previous.last + 1 && older != null &&
+                          older.mode == w.mode && previous.first == older.last + 1 &&
+                          older.first >= restart);
+    older = previous;
     previous = w;
     previous_late = late;
   endtask
