@@ -1625,6 +1625,55 @@ the shift as the only change (``scripts/run_tests.sh``, seed 1 unless named).
 At shift 8 the drift tests, whose floor is 6, never run late, and their lag is that of the tracker
 without late runs.
 
+Windows after a failing input
+-----------------------------
+
+The late rule above guards the window in which a failing input starts, but a failing input can also
+end inside a window. A tone at fs/M that fills six windows and the first 70 slots of the seventh fails
+the six, while the seventh passes because the tone is a minority of its slots, and so does the eighth.
+The late loops and the late tracker then took the seventh, whose channel means hold 70/256 of the
+tone, and the late gains kept it for hundreds of windows. A late run now takes a window only when its
+group also ran on the window before it (Offset and gain loops and Tracking in the interface
+specification), so a window next to a failing one on either side is never taken.
+
+The runs below compare the two rules (``scripts/run_tests.sh``, seed 1 unless named). The random
+sequences run the six corners of ``cal_corners_single`` in random order, each from a random slot to a
+random slot, with calibration running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Window after only
+     - Both sides
+   * - large ``cal_corner_end``, fs/M ending 70 slots into a window
+     - -65.63 dBc
+     - -83.21 dBc
+   * - small ``cal_corner_end``, fs/M ending 90 slots into a window
+     - -63.87 dBc
+     - -82.37 dBc
+   * - ``cal_corner_end +RANDOM_CORNERS``, seeds 1 to 12 of each build
+     - 11 of 24 runs miss -70 dBc (-54.4 to -69.9 dBc)
+     - no miss (four rounds per seed)
+   * - small ``cal_corners_single``, worst spur after a corner
+     - -82.64 dBc
+     - -82.60 dBc
+   * - small ``cal_corners_dual``, worst spur after a corner
+     - -70.27 dBc
+     - -73.74 dBc
+   * - large ``cal_corners_single``, worst spur after a corner
+     - -81.28 dBc
+     - -81.28 dBc
+   * - large ``cal_corners_dual``, worst spur after a corner
+     - -80.30 dBc
+     - -78.93 dBc
+
+Over every ``cal_corner_end`` run of ``make regress`` (612 spectra after a corner in 40 runs) the
+worst spur is -74.5 dBc. The corner tests freeze the block at the end of each corner, so the first
+window after the release is no longer taken, which costs each corner one more window of loop delay.
+The 80 spur runs keep their worst figures, and the RMSE residual over seeds 1 to 6 moved by -3% to
++5% per interleave factor (README, Measured results).
+
 Skew RMSE before the tracker's late runs
 ----------------------------------------
 

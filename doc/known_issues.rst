@@ -10,17 +10,17 @@ Targets missed
 ==============
 
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0044 Ts at K = 8, 0.0055 Ts at
-  K = 16 and 0.0102 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.11,
-  1.08 and 1.40 times the tracker theory. The floor of the reset estimator is already 0.0030 to
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0043 Ts at K = 8, 0.0058 Ts at
+  K = 16 and 0.0099 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.08,
+  1.13 and 1.35 times the tracker theory. The floor of the reset estimator is already 0.0030 to
   0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32 one spatial mode pair holds 61% of
   the tracker's error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of
-  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0083 Ts, 1.14
+  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0088 Ts, 1.20
   times the theory (``make regress``). Before the tracker's late runs every mode pair agrees with the theory within 14% except the
   slowest, which is 11% above it (doc/estimator.rst, Slowest modes at K = 32). With TRACK_FLOOR 12
   every K holds 0.002 Ts after 2^20 frames.
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
-  0.0077 Ts at K = 16 and 0.0111 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
+  0.0078 Ts at K = 16 and 0.0110 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
   sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning
   waits for the tracker gain floor (about 5 x 10^5 frames). No rule on the block's estimates does better within 2^17 frames
   at every K and moves every step toward its true step. The only estimate away from the final codes is
@@ -108,9 +108,9 @@ Weaknesses found by reasoning or by a probe
   200th iteration. The table meets the derivative error limit but is not a minimax optimum.
 - The register file model of the estimator delay assumes active-high enables and write mask, which the
   macro's Liberty file does not state.
-- After the clipping corner of ``cal_corners_dual`` small 1 the worst spur is -70.2 dBc, within the
-  target by 0.2 dB. The clipping windows pass qualification by design, and
-  the tracker's late rule does not change this.
+- ``a_assert_at_once`` of tic_rst_sync cannot see a low pulse on ``rst_ni`` that holds no clock edge,
+  because no edge samples it. ``reset_pulse`` checks the reset values after such a pulse through the
+  scoreboard instead.
 - Ports that carry unused fields of shared structs are still sunk to quiet lint: ``unused_window``
   (tic_qual), ``unused_bank`` and ``unused_source`` (tic_fdcorr), ``unused_control`` (tic_capture),
   ``unused_status`` (tic_csr_cal), ``unused_trim_next`` (tic_ctx), ``unused_tap`` (tic_msd),
