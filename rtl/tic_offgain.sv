@@ -237,18 +237,13 @@ module tic_offgain
   // three, so invalid frames are checked for zeros once every stage has been loaded after release.
   localparam int unsigned INGEST_SAMPLE_STAGES = INGEST_LAT - 1;
 
-  logic [INGEST_SAMPLE_STAGES-1:0] flushed_q;
   logic flushed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flushed_q <= '0;
-    end else begin
-      flushed_q <= {flushed_q[INGEST_SAMPLE_STAGES-2:0], 1'b1};
-    end
+  if (INGEST_SAMPLE_STAGES > OFFGAIN_LAT) begin : g_flush_check
+    $error("live_q is too short to cover the ingest sample stages");
   end
 
-  assign flushed = flushed_q[INGEST_SAMPLE_STAGES-1];
+  assign flushed = live_q[INGEST_SAMPLE_STAGES-1];
 
   `TIC_OFFGAIN_ASSERT(a_meta_known, !$isunknown(frame_i.meta))
   `TIC_OFFGAIN_ASSERT(a_invalid_frame_zero,
