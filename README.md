@@ -94,8 +94,8 @@ The blind-calibration targets are not all met yet: see Measured results and `doc
 The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `lint`, `formal`, `elab` and
 `pnr-report-check` in four lanes side by side (`CI_LANES`), prints each result with its time, and fails if any of them fails.
 `.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
-`make ci`. On a clean clone it took 22 minutes on an 8-core machine that also ran three regression runs at a time, and
-137 minutes of processor time, so about 70 minutes or more on two cores.
+`make ci`. On a clean clone it took 23 minutes on an otherwise idle 8-core machine and 176 minutes of processor time, so
+about 90 minutes or more on two cores.
 
 CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of both builds in each mode, and the few
 seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with
