@@ -1032,8 +1032,8 @@ TRACK_INIT of 1 and with BLOCK_LOG2 - EST_W = 5, s reaches 8 at the 97th run of 
 Write-backs and events
 ----------------------
 
-Write-backs use the working-set write port with the epoch read at edge E + 48, so each is dropped when a
-software apply, a mode switch, a calibration reset or a trim event start or landing has come between.
+Write-backs use the working-set write port with the epoch read at edge E + 48, so each is dropped when
+the epoch has advanced in between (Working sets and the write port).
 FREEZE as it stands after edge t - 1 drops a write-back stored at edge t, so freezing in the middle of
 a schedule leaves part of a window's update. The
 offset and gain of every lane whose loops took a window, and the skew of every lane whose tracker made an update, are written
