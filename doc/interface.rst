@@ -712,9 +712,15 @@ valid or not (an invalid slot has z = 0), with W = 2^w:
    SV    = sum_c V(c)
    G     = (K W SP - (sum_c S1(c))^2) >> (2w + 2 kappa)
 
-V(c) is the channel's variance and G the group's, both in output LSB squared and rounded down. The
-window qualifies for group g when all seven checks pass. Bit i of the group's fail reasons is set when
-check i fails.
+   t     = max(0, bitlen(SP) - w - 16)
+   V'(c) = V(c) >> t        SV' = sum_c V'(c)        SQ = sum_c V'(c)^2        G' = G >> t
+   SD    = K SQ - SV'^2
+
+V(c) is the channel's variance and G the group's, both in output LSB squared and rounded down.
+bitlen(x) is the number of bits of x without leading zeros. SD is K times the sum of the squared
+deviations of V'(c) from their mean, so it is never negative. Because V(c) and K G are at most SP / W,
+the shift t keeps V'(c) and K G' below 2^16. The window qualifies for group g when all seven checks
+pass. Bit i of the group's fail reasons is set when check i fails.
 
 .. list-table::
    :header-rows: 1
@@ -742,7 +748,7 @@ check i fails.
      - SV x 2^16 > ``QUAL_VAR`` x K x G
    * - 6
      - variance spread
-     - abs(K V(c) - SV) x 2^16 <= ``QUAL_SPREAD`` x SV for every channel c
+     - SD x 2^33 <= (``QUAL_SPREAD`` x K x G')^2
 
 The bandwidth statistic SC1 / (2 SP) is 1 - cos(2 pi f / fs) for a tone (0.937 at 0.24 fs), 0.243 for
 Gaussian input flat to 0.2 fs and 1.0 for white noise. The lag ratio SC2 / SC1 is 1.0 for white noise
@@ -750,11 +756,23 @@ and at least 2.1 for any input inside fs/4. A tone at a multiple of fs/K is a co
 so SV is near zero, and a tone at an odd multiple of fs/(2K) gives channel variances that depend on the
 channel's phase and fail the spread check. A tone at (2j + 1) fs/(2K) + delta fs/K gives
 V(c) = (A^2/2)(1 + rho cos(2 theta_c + psi)) with rho = abs(sin(2 pi delta W) / (W sin(2 pi delta))),
-so at the reset QUAL_SPREAD of 0.25 every window fails within 0.39 fs/(KW) of an odd multiple of
-fs/(2K), which is 4.8e-5 fs at K = 32 and 3.8e-4 fs at K = 4 with W = 256. The first side lobe of rho
-is 0.217, so once the gains have converged no other tone fails, while a 2% gain mismatch can fail
-some windows up to twice as far away. The band is not narrowed, because the gain loops leave errors of
-several 1e-4 for tones just outside it after 2^17 frames. ``QUAL_STATUS``, the counters and the loss interrupts are set
+and SD = (K A^2/2)^2 rho^2 / 2, so the spread check fails the window when rho exceeds QUAL_SPREAD
+2^-16, whatever psi. At the reset QUAL_SPREAD of 0.25 every window fails within 0.39 fs/(KW) of an odd
+multiple of fs/(2K), which is 4.8e-5 fs at K = 32 and 3.8e-4 fs at K = 4 with W = 256. The first side
+lobe of rho is 0.217, and a gain mismatch within 2% adds a pattern of at most 0.05 in root-sum-square,
+so no other tone fails. The band is not narrowed, because the gain loops leave errors of several 1e-4
+for tones just outside it after 2^17 frames.
+
+The check weighs the deviations of all channels together because on input that does not change each
+V(c) still scatters by about sqrt(2/W) of its mean, and at W = 256 and K = 32 one channel or another
+strays by more than 0.25 in about one window in ten. SD averages that scatter over the channels. At
+W = 256 and the reset QUAL_SPREAD its bound is about four times its mean on such input at every K, so
+such windows fail in about one in a thousand at K = 4 and far more rarely at larger K (estimator notes,
+Variance spread on steady input). The bound uses K G' rather than SV' because G is formed early in the
+decision schedule and SV only in its last cycles. The two are equal when the channel means are equal,
+and K G is below SV / QUAL_VAR in any window that passes the variance-ratio check.
+
+``QUAL_STATUS``, the counters and the loss interrupts are set
 at edge E + 48. ``IRQ_STATUS.QUAL_LOSS0`` or ``QUAL_LOSS1`` is set when the group fails and its previous
 decision since the last restart passed. A restart on slot R clears the counts and the memory of the
 previous decision at edge R + 48, after the decision of a window that ends on slot R - 1 (edge R + 47),
@@ -961,8 +979,7 @@ Tracking
 The tracker runs on the committed state of a group in TRACK, at the read point, under the same conditions
 as the offset and gain loops. It follows the estimator notes (doc/estimator.rst, Recommendation) in
 the integer form below. w(L, j) are the six weights and f0, f1, f2 the three filter coefficients of the
-running mode (``TRACK_WEIGHT``, ``TRACK_FILTER``, signed with 12 fraction bits). bitlen(x) is the number
-of bits of x without leading zeros.
+running mode (``TRACK_WEIGHT``, ``TRACK_FILTER``, signed with 12 fraction bits).
 
 .. code-block:: text
 
@@ -1338,7 +1355,8 @@ edge S + 16 of its first slot (see Windows).
    * - 0x1024
      - ``QUAL_SPREAD``
      - RW
-     - [15:0] variance-spread bound, 2^-16 units (16384, 0.25).
+     - [15:0] variance-spread bound, the largest pattern amplitude rho that passes, 2^-16 units
+       (16384, 0.25).
    * - 0x1028
      - ``QUAL_STATUS``
      - RO
