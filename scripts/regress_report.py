@@ -48,7 +48,7 @@ def main():
 
     # AGGREGATE
     print()
-    subprocess.run([sys.executable, "dv/python/tic_cal_summary.py", *logs])
+    figures = subprocess.run([sys.executable, "dv/python/tic_cal_summary.py", *logs]).returncode
 
     # FAILED AND KNOWN RUNS
     misses = [run for run in runs if run[0] != "PASS"]
@@ -58,7 +58,9 @@ def main():
         print(f"{'result':20s} {'run':44s} {'reason':30s} log")
         for verdict, run, reason, seconds, log in misses:
             print(f"{verdict:20s} {run:44s} {reason or '-':30s} {log or '-'}")
-    return 0
+    if figures:
+        print("regress: a calibration figure is worse than release 1.0 or could not be formed")
+    return 1 if figures else 0
 
 
 if __name__ == "__main__":
