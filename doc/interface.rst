@@ -759,16 +759,17 @@ V(c) = (A^2/2)(1 + rho cos(2 theta_c + psi)) with rho = abs(sin(2 pi delta W) / 
 and SD = (K A^2/2)^2 rho^2 / 2, so the spread check fails the window when rho exceeds QUAL_SPREAD
 2^-16, whatever psi. At the reset QUAL_SPREAD of 0.25 every window fails within 0.39 fs/(KW) of an odd
 multiple of fs/(2K), which is 4.8e-5 fs at K = 32 and 3.8e-4 fs at K = 4 with W = 256. The first side
-lobe of rho is 0.217, and a gain mismatch within 2% adds a pattern of at most 0.05 in root-sum-square,
-so no other tone fails. The band is not narrowed, because the gain loops leave errors of several 1e-4
-for tones just outside it after 2^17 frames.
+lobe of rho is 0.217, so once the gains have converged no other tone fails. Before that, a 2% gain
+mismatch whose pattern lies in the tone's own spatial mode adds to rho, and at K = 4 it can fail a few
+percent of the windows of a tone on the first side lobe. The band is not narrowed, because the gain
+loops leave errors of several 1e-4 for tones just outside it after 2^17 frames.
 
 The check weighs the deviations of all channels together because on input that does not change each
 V(c) still scatters by about sqrt(2/W) of its mean, and at W = 256 and K = 32 one channel or another
 strays by more than 0.25 in about one window in ten. SD averages that scatter over the channels. At
-W = 256 and the reset QUAL_SPREAD its bound is about four times its mean on such input at every K, so
-such windows fail in about one in a thousand at K = 4 and far more rarely at larger K (estimator notes,
-Variance spread on steady input). The bound uses K G' rather than SV' because G is formed early in the
+W = 256 and the reset QUAL_SPREAD its bound is at least four times its mean on such input, and about
+3 windows in 10^4 fail at K = 4 and 8, 2 in 10^5 at K = 16 and none of 400,000 at K = 32 (estimator
+notes, Variance spread on steady input). The bound uses K G' rather than SV' because G is formed early in the
 decision schedule and SV only in its last cycles. The two are equal when the channel means are equal,
 and K G is below SV / QUAL_VAR in any window that passes the variance-ratio check.
 
