@@ -1674,6 +1674,86 @@ window after the release is no longer taken, which costs each corner one more wi
 The 80 spur runs keep their worst figures, and the RMSE residual over seeds 1 to 6 moved by -3% to
 +5% per interleave factor (README, Measured results).
 
+Variance spread on steady input
+-------------------------------
+
+The variance-spread check (check 6, Qualification in the interface specification) sums the squared
+deviations of all channel variances of a group and bounds the sum by the group variance. A tone at an
+odd multiple of fs/(2K) gives a sum that depends only on its pattern amplitude rho, so it is refused at
+any phase. On steady input each channel variance still scatters by about sqrt(2/W) of its mean (0.088
+at W = 256). A bound on each channel alone refused many such windows at K = 32, and the sum averages
+that scatter over the channels.
+
+We applied both forms, in the integer arithmetic of the specification, to the same windows of
+band-limited Gaussian input made as in Gaussian test input above. The front end has the mismatch of
+the targets (skews within 0.06 Ts at the skewed instants, gains within 2%, offsets within 16 LSB), and
+QUAL_SPREAD is at its reset value of 16384. Every seed from 1 to 400 draws one front end and runs
+1,000 consecutive windows, so every figure comes from 400,000 windows. The count of failing windows is
+in brackets.
+
+.. code-block:: text
+
+   python3 dv/python/tic_spread_band.py --steady --raw --w 8 9 --windows 1000 --seeds 400
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Each channel, W = 256
+     - Check 6, W = 256
+     - Each channel, W = 512
+     - Check 6, W = 512
+     - Bound over mean SD, W = 256
+   * - 4
+     - 2.3e-4 (93)
+     - 2.8e-4 (113)
+     - 0
+     - 0
+     - 7.75
+   * - 8
+     - 9.5e-3 (3,805)
+     - 3.5e-4 (139)
+     - 1.2e-4 (46)
+     - 0
+     - 5.31
+   * - 16
+     - 0.049 (19,493)
+     - 1.5e-5 (6)
+     - 1.2e-3 (477)
+     - 0
+     - 4.40
+   * - 32
+     - 0.133 (53,039)
+     - 0
+     - 4.4e-3 (1,755)
+     - 0
+     - 4.06
+
+- At K = 16 and 32 the bound is about four times the mean of SD. At K = 32 no window came within 0.92
+  of the bound.
+- At K = 4 and 8 the bound lies further above the mean, but SD has only K - 1 degrees of freedom and a
+  long tail, and about 3 windows in 10^4 fail. At K = 4 that is slightly more than the per-channel
+  form refused.
+- With the small residual gains and offsets of a converged calibration (no ``--raw``, seeds 1 to 100,
+  100,000 windows) check 6 fails in 1.7e-4, 2.4e-4, 3e-5 and 0 of the windows at W = 256 and K = 4 to
+  32. The spread comes from the input, not from the mismatch.
+- At 500 LSB RMS with 0.5 LSB of white noise (``--rms 500 --noise 0.5``, seeds 1001 to 1100, 100,000
+  windows) the same four figures are 3.0e-4, 3.6e-4, 2e-5 and 0.
+
+Without ``--steady`` the script sweeps a tone away from an odd multiple of fs/(2K) (0.125, 0.1875,
+0.15625 and 0.140625 fs at K = 4, 8, 16 and 32) with a random phase in every window. With converged
+gains every window fails within 0.393 fs/(KW) at W = 256, and none fails beyond 0.394 fs/(KW), where
+rho falls to 0.25 (K = 4 and 32, ``--k 4 32 --w 8 --points 451 --reach 0.45 --windows 16 --seeds 16``).
+Out to 4 fs/(KW) no tone beyond that band failed at any K (``--w 8 --points 401 --reach 4 --windows 16
+--seeds 32``).
+
+With gains within 2% (the same sweep with ``--raw --seeds 64``) every window fails within 0.38 fs/(KW),
+and some fail out to about 0.41 fs/(KW). At K = 4 two thirds of a random gain pattern lies on
+average in the spatial mode of the tone, where it adds to rho in amplitude. Tones on the first side
+lobe of rho (0.217, near 0.71 fs/(KW)) then fail in up to 2% of the windows, from 7 of the 64 front
+ends. At K = 8, 16 and 32 no tone beyond 0.40 fs/(KW) failed. With converged gains, as above, the
+side lobe passes.
+
 Skew RMSE before the tracker's late runs
 ----------------------------------------
 
