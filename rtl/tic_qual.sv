@@ -18,9 +18,14 @@ module tic_qual
   localparam int unsigned PAIRS = LANES / 2;  // channel pass, two channels per step
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned PASS_STAGES = 6;  // pair issue to group sums
+  localparam int unsigned SHIFT_LOAD = PASS_STAGES - 3;  // pair issue to its V' shift
+  localparam int unsigned SQUARE_STAGES = PASS_STAGES + 1;  // pair issue to SQ
+  localparam int unsigned SPREAD_STAGES = 2;  // SQ to spread check
+  localparam int unsigned SCALE_STAGES = 3;  // window done to 2w + t
   localparam int unsigned MAC_STAGES = 4;  // issue to result
   localparam int unsigned GROUP_VAR_STAGES = 2;  // result to G
-  localparam int unsigned SPREAD_STAGES = 3;  // group sums to spread check
+  localparam int unsigned BOUND_STAGES = 4;  // G to spread bound
+  localparam int unsigned BOUND_SQUARE = 2;  // G to the squarer
   localparam int unsigned TOTAL_READY = LANE_W + 1;  // adder tree and magnitude
 
   localparam int unsigned STEP_BW_LO0 = 1;
@@ -33,8 +38,11 @@ module tic_qual
   localparam int unsigned STEP_LAG1 = STEP_SQUARE1 + 3;
   localparam int unsigned STEP_VAR0 = STEP_SQUARE0 + 2 + MAC_STAGES + GROUP_VAR_STAGES;
   localparam int unsigned STEP_VAR1 = STEP_SQUARE1 + 2 + MAC_STAGES + GROUP_VAR_STAGES;
-  // Group 0 of the dual mode leaves the spread multiplier here, once its last pair is summed.
-  localparam int unsigned SPREAD_SWITCH = PAIRS / 2 + PASS_STAGES;
+  // Steps on which the shared squarer takes SV' of each group, and the bound root of each group
+  localparam int unsigned STEP_SUM_SQUARE0 = PAIRS / 2 - 1 + PASS_STAGES;
+  localparam int unsigned STEP_SUM_SQUARE1 = PAIRS - 1 + PASS_STAGES;
+  localparam int unsigned STEP_BOUND_SQUARE0 = STEP_VAR0 + BOUND_SQUARE;
+  localparam int unsigned STEP_BOUND_SQUARE1 = STEP_VAR1 + BOUND_SQUARE;
 
   // WIDTHS
   localparam int unsigned LIMB_W = 16;
@@ -51,15 +59,25 @@ module tic_qual
   localparam int unsigned GROUP_DIFF_W = SCALED_SP_W + 1;
   localparam int unsigned POWER_FLOOR_W = 32 + WINDOW_LOG2_MAX + LANE_W;
   localparam int unsigned VAR_CMP_W = SV_W + 17;
-  localparam int unsigned SPREAD_PART_W = SV_W + LIMB_W;
-  localparam int unsigned SPREAD_CMP_W = VAR_W + LANE_W + 18;
-  localparam int unsigned SV_LIMBS = (SV_W + LIMB_W - 1) / LIMB_W;
+  localparam int unsigned LENGTH_W = $clog2(WSUM_W + 1);  // bitlen(SP)
+  localparam int unsigned NARROW_SHIFT_W = LENGTH_W + 1;  // 2w + t
+  localparam int unsigned NARROW_SUM_W = LIMB_W + LANE_W;  // SV'
+  localparam int unsigned SQUARE_SUM_W = PRODUCT_W + LANE_W;  // SQ
+  localparam int unsigned HIGH_W = NARROW_SUM_W - LIMB_W;  // SV' above its low limb
+  localparam int unsigned DEVIATION_W = SQUARE_SUM_W + LANE_W;  // SD
+  localparam int unsigned BOUND_SCALE = 33;
+  localparam int unsigned DEVIATION_CUT = 2 * PRODUCT_W - BOUND_SCALE;  // SD fails from 2^31 up
+  localparam int unsigned BOUND_UPPER_W = 2 * PRODUCT_W - (LIMB_W + 1);
 
   typedef logic [SCHED_W-1:0] step_t;
   typedef logic [VAR_W-1:0] var_t;
   typedef logic [SV_W-1:0] sv_t;
   typedef logic [TOTAL_W-1:0] total_t;
   typedef logic [QUAL_CHECKS-1:0] checks_t;
+  typedef logic [LENGTH_W-1:0] length_t;
+  typedef logic [NARROW_SHIFT_W-1:0] narrow_shift_t;
+  typedef logic [LIMB_W-1:0] narrow_t;
+  typedef logic [DEVIATION_CUT-1:0] deviation_t;
   typedef logic signed [LIMB_W-1:0] half_t;
   typedef logic signed [LIMB_W:0] low_t;  // zero extended
 
@@ -113,37 +131,12 @@ module tic_qual
     return tag;
   endfunction
 
-  // Largest of a running value and two new ones, from three comparisons side by side
-  function automatic var_t max3(input var_t running, input var_t first, input var_t second);
-    logic first_over, second_over, second_over_first;
-    var_t result;
-    first_over        = first > running;
-    second_over       = second > running;
-    second_over_first = second > first;
-    if (second_over && second_over_first) begin
-      result = second;
-    end else if (first_over && !second_over_first) begin
-      result = first;
-    end else begin
-      result = running;
+  function automatic length_t bitlen(input logic [WSUM_W-1:0] value);
+    length_t length = '0;
+    for (int unsigned b = 0; b < WSUM_W; b++) begin
+      if (value[b]) length = length_t'(b + 1);
     end
-    return result;
-  endfunction
-
-  function automatic var_t min3(input var_t running, input var_t first, input var_t second);
-    logic first_under, second_under, second_under_first;
-    var_t result;
-    first_under        = first < running;
-    second_under       = second < running;
-    second_under_first = second < first;
-    if (second_under && second_under_first) begin
-      result = second;
-    end else if (first_under && !second_under_first) begin
-      result = first;
-    end else begin
-      result = running;
-    end
-    return result;
+    return length;
   endfunction
 
   // STEP COUNTER
@@ -189,7 +182,7 @@ module tic_qual
 
   // CHANNEL PASS
   // Two channels per step: S1(c)^2 from three partial products, V(c) = (W S2(c) - S1(c)^2) >> 2w,
-  // then SV, the largest and the smallest V(c) of each group.
+  // then SV of each group.
   logic                                    issue;
   logic [PASS_STAGES-2:0]                  pass_valid_q;
   logic [PASS_STAGES-2:0][     PAIR_W-1:0] pass_pair_q;
@@ -206,8 +199,6 @@ module tic_qual
   var_t [            1:0]                  lane_var_q;
   logic                                    pair_group_q;
   sv_t  [     GROUPS-1:0]                  sv_q;
-  var_t [     GROUPS-1:0]                  max_var_q;
-  var_t [     GROUPS-1:0]                  min_var_q;
   var_t [      LANES-1:0]                  pending_var_q;  // V(c) before the decision
 
   assign issue = active && step < step_t'(PAIRS);
@@ -287,13 +278,9 @@ module tic_qual
   always_ff @(posedge clk_i) begin
     for (int unsigned group = 0; group < GROUPS; group++) begin
       if (window_i.done) begin
-        sv_q[group]      <= '0;
-        max_var_q[group] <= '0;
-        min_var_q[group] <= '1;
+        sv_q[group] <= '0;
       end else if (pass_valid_q[PASS_STAGES-2] && pair_group_q == 1'(group)) begin
         sv_q[group] <= sv_q[group] + sv_t'(lane_var_q[0]) + sv_t'(lane_var_q[1]);
-        max_var_q[group] <= max3(max_var_q[group], lane_var_q[0], lane_var_q[1]);
-        min_var_q[group] <= min3(min_var_q[group], lane_var_q[0], lane_var_q[1]);
       end
     end
   end
@@ -483,53 +470,170 @@ module tic_qual
   end
 
   // VARIANCE SPREAD
-  // abs(K V(c) - SV) 2^16 <= QUAL_SPREAD SV holds for every channel exactly when it holds for the
-  // largest and the smallest V(c), so only those two are compared. One multiplier takes both groups.
-  logic                                             spread_group;
-  logic        [SV_LIMBS*LIMB_W-1:0]                spread_sv_wide;
-  logic        [       SV_LIMBS-1:0][PRODUCT_W-1:0] spread_product_q;
-  logic        [  SPREAD_STAGES-2:0]                spread_valid_q;
-  logic        [  SPREAD_STAGES-2:0]                spread_group_q;
-  sv_t         [  SPREAD_STAGES-2:0]                spread_sv_q;
-  var_t        [  SPREAD_STAGES-2:0]                spread_max_q;
-  var_t        [  SPREAD_STAGES-2:0]                spread_min_q;
-  logic        [  SPREAD_PART_W-1:0]                spread_part_q;  // QUAL_SPREAD SV
-  logic signed [   SPREAD_CMP_W-1:0]                spread_upper;
-  logic signed [   SPREAD_CMP_W-1:0]                spread_lower;
-  logic        [         GROUPS-1:0]                spread_ok_q;
+  // Per group t = max(0, bitlen(SP) - w - 16) and the V'(c) shift 2w + t, from SP that is stable from
+  // step 0, so both are ready before the first pair reaches its shifter.
+  length_t       [GROUPS-1:0] power_length_q;  // bitlen(SP)
+  length_t       [GROUPS-1:0] scale_q;  // t
+  narrow_shift_t [GROUPS-1:0] narrow_shift_q;  // 2w + t
 
-  assign spread_group   = dual_q && step >= step_t'(SPREAD_SWITCH);
-  assign spread_sv_wide = (SV_LIMBS * LIMB_W)'(sv_q[spread_group]);
+  function automatic length_t excess_length(input length_t length, input logic [4:0] window_log2);
+    length_t limit;
+    limit = length_t'(window_log2) + length_t'(LIMB_W);
+    return length > limit ? length - limit : '0;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      power_length_q[group] <= bitlen(sums_i.group[group].sum_p);
+      scale_q[group] <= excess_length(power_length_q[group], cfg_q.window_log2);
+      narrow_shift_q[group] <= narrow_shift_t'({cfg_q.window_log2, 1'b0}) +
+          narrow_shift_t'(scale_q[group]);
+    end
+  end
+
+  // V'(c) beside V(c), and its square
+  logic                               shift_group;
+  narrow_shift_t                      pair_shift_q;
+  narrow_t       [1:0]                narrow_var_q;  // V'(c)
+  logic          [1:0][PRODUCT_W-1:0] narrow_square_q;
+
+  assign shift_group = dual_q && pass_pair_q[SHIFT_LOAD-1][PAIR_W-1];
+
+  always_ff @(posedge clk_i) begin
+    pair_shift_q <= narrow_shift_q[shift_group];
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      narrow_var_q[slot]    <= narrow_t'(lane_diff_q[slot] >> pair_shift_q);
+      narrow_square_q[slot] <= narrow_var_q[slot] * narrow_var_q[slot];
+    end
+  end
+
+  // SV' and SQ
+  // One accumulator of each serves both groups. The first pair of group 1 reloads it in the cycle in
+  // which the stage below takes the last sum of group 0.
+  logic [      PAIR_W-1:0] pair_place;  // pair within its group
+  logic [      PAIR_W-1:0] last_place;
+  logic [NARROW_SUM_W-1:0] narrow_sum_q;  // SV'
+  logic                    square_valid_q;
+  logic                    square_first_q;
+  logic                    square_last_q;
+  logic                    square_group_q;
+  logic [SQUARE_SUM_W-1:0] square_sum_q;  // SQ
+
+  assign pair_place = pass_pair_q[PASS_STAGES-2] & {!dual_q, {(PAIR_W - 1) {1'b1}}};
+  assign last_place = dual_q ? PAIR_W'(PAIRS / 2 - 1) : PAIR_W'(PAIRS - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spread_valid_q <= '0;
+      square_valid_q <= 1'b0;
     end else begin
-      spread_valid_q <= {spread_valid_q[SPREAD_STAGES-3:0], busy_q};
+      square_valid_q <= pass_valid_q[PASS_STAGES-2];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned limb = 0; limb < SV_LIMBS; limb++) begin
-      spread_product_q[limb] <= spread_sv_wide[LIMB_W*limb+:LIMB_W] * cfg_q.spread;
+    if (pass_valid_q[PASS_STAGES-2]) begin
+      narrow_sum_q <= (pair_place == '0 ? '0 : narrow_sum_q) + NARROW_SUM_W'(narrow_var_q[0]) +
+          NARROW_SUM_W'(narrow_var_q[1]);
     end
-    spread_group_q <= {spread_group_q[SPREAD_STAGES-3:0], spread_group};
-    spread_sv_q <= {spread_sv_q[SPREAD_STAGES-3:0], sv_q[spread_group]};
-    spread_max_q <= {spread_max_q[SPREAD_STAGES-3:0], max_var_q[spread_group]};
-    spread_min_q <= {spread_min_q[SPREAD_STAGES-3:0], min_var_q[spread_group]};
-    spread_part_q  <= SPREAD_PART_W'({spread_product_q[2], spread_product_q[0]}) +
-        (SPREAD_PART_W'(spread_product_q[1]) << LIMB_W);
-    if (spread_valid_q[SPREAD_STAGES-2]) begin
-      spread_ok_q[spread_group_q[SPREAD_STAGES-2]] <= spread_upper >= 0 && spread_lower >= 0;
+    square_first_q <= pair_place == '0;
+    square_last_q  <= pair_place == last_place;
+    square_group_q <= pair_group_q;
+    if (square_valid_q) begin
+      square_sum_q <= (square_first_q ? '0 : square_sum_q) + SQUARE_SUM_W'(narrow_square_q[0]) +
+          SQUARE_SUM_W'(narrow_square_q[1]);
     end
   end
 
-  // SV 2^16 + QUAL_SPREAD SV - K max V 2^16, and K min V 2^16 - SV 2^16 + QUAL_SPREAD SV
-  assign spread_upper = (SPREAD_CMP_W'(spread_sv_q[SPREAD_STAGES-2]) << 16) +
-      SPREAD_CMP_W'(spread_part_q) -
-      (SPREAD_CMP_W'(spread_max_q[SPREAD_STAGES-2]) << (5'(kappa) + 5'd16));
-  assign spread_lower = (SPREAD_CMP_W'(spread_min_q[SPREAD_STAGES-2]) << (5'(kappa) + 5'd16)) -
-      (SPREAD_CMP_W'(spread_sv_q[SPREAD_STAGES-2]) << 16) + SPREAD_CMP_W'(spread_part_q);
+  // QUAL_SPREAD K G', from G as soon as the group has it
+  logic    [BOUND_STAGES-1:0] bound_valid_q;
+  logic    [BOUND_STAGES-1:0] bound_group_q;
+  var_t                       group_var_scaled;  // G'
+  logic    [VAR_W+LANE_W-1:0] narrow_group;
+  narrow_t                    narrow_group_q;  // K G'
+  logic    [   PRODUCT_W-1:0] bound_root_q;
+
+  assign group_var_scaled = group_var_q[bound_group_q[0]] >> scale_q[bound_group_q[0]];
+  assign narrow_group = (VAR_W + LANE_W)'(group_var_scaled) << kappa;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_valid_q <= '0;
+    end else begin
+      bound_valid_q <= {bound_valid_q[BOUND_STAGES-2:0], group_diff_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bound_group_q  <= {bound_group_q[BOUND_STAGES-2:0], group_diff_group_q};
+    narrow_group_q <= narrow_t'(narrow_group);
+    bound_root_q   <= narrow_group_q * cfg_q.spread;
+  end
+
+  // Shared squarer
+  // SV'^2 and the square of the bound root in 16-bit limbs, x = high 2^16 + low. The two never meet
+  // on one step, so SV' takes the squarer only in the cycle after a group's last sum.
+  logic [PRODUCT_W-1:0] square_operand;
+  logic [PRODUCT_W-1:0] square_high_q;  // high^2
+  logic [PRODUCT_W-1:0] square_cross_q;  // high low
+  logic [PRODUCT_W-1:0] square_low_q;  // low^2
+
+  assign square_operand = square_valid_q && square_last_q ? PRODUCT_W'(narrow_sum_q) : bound_root_q;
+
+  always_ff @(posedge clk_i) begin
+    square_high_q  <= square_operand[PRODUCT_W-1:LIMB_W] * square_operand[PRODUCT_W-1:LIMB_W];
+    square_cross_q <= square_operand[PRODUCT_W-1:LIMB_W] * square_operand[LIMB_W-1:0];
+    square_low_q   <= square_operand[LIMB_W-1:0] * square_operand[LIMB_W-1:0];
+  end
+
+  // SD = K SQ - SV'^2
+  logic                       deviation_valid_q;
+  logic                       deviation_group_q;
+  logic       [DEVIATION_W:0] deviation;  // with its borrow
+  deviation_t [   GROUPS-1:0] deviation_q;
+  logic       [   GROUPS-1:0] deviation_over_q;  // SD >= 2^31
+
+  assign deviation = ((DEVIATION_W + 1)'(square_sum_q) << kappa) -
+      (DEVIATION_W + 1)'({square_high_q[2*HIGH_W-1:0], square_low_q}) -
+      ((DEVIATION_W + 1)'(square_cross_q[HIGH_W+LIMB_W-1:0]) << (LIMB_W + 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deviation_valid_q <= 1'b0;
+    end else begin
+      deviation_valid_q <= square_valid_q && square_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    deviation_group_q <= square_group_q;
+    if (deviation_valid_q) begin
+      deviation_q[deviation_group_q]      <= deviation_t'(deviation);
+      deviation_over_q[deviation_group_q] <= deviation[DEVIATION_W-1:DEVIATION_CUT] != '0;
+    end
+  end
+
+  // (QUAL_SPREAD K G')^2 >> 33
+  logic       [BOUND_UPPER_W-1:0] bound_upper;  // square >> 17
+  deviation_t [       GROUPS-1:0] bound_q;
+
+  assign bound_upper = {square_high_q, square_low_q[PRODUCT_W-1:LIMB_W+1]} +
+      BOUND_UPPER_W'(square_cross_q);
+
+  always_ff @(posedge clk_i) begin
+    if (bound_valid_q[BOUND_STAGES-1]) begin
+      bound_q[bound_group_q[BOUND_STAGES-1]] <=
+          deviation_t'(bound_upper >> (BOUND_SCALE - LIMB_W - 1));
+    end
+  end
+
+  // Check
+  logic [GROUPS-1:0] spread_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      spread_ok_q[group] <= !deviation_over_q[group] && deviation_q[group] <= bound_q[group];
+    end
+  end
 
   // DECISION
   checks_t [GROUPS-1:0] checks;
@@ -674,10 +778,13 @@ module tic_qual
   `define TIC_QUAL_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
-  // Static schedule: every operand is ready when its step comes, and the spread check lands by the
-  // decision step.
-  if (MAC_LIMBS != 4 || SV_LIMBS != 3 || STEP_SQUARE0 < TOTAL_READY
-      || PAIRS + PASS_STAGES + SPREAD_STAGES - 1 > DECIDE_STEP
+  // Static schedule: every operand is ready when its step comes, and the spread check of each group
+  // lands by the decision step.
+  if (MAC_LIMBS != 4 || STEP_SQUARE0 < TOTAL_READY || SCALE_STAGES > SHIFT_LOAD
+      || PAIRS + SQUARE_STAGES + SPREAD_STAGES - 1 > DECIDE_STEP
+      || STEP_VAR1 + BOUND_STAGES + 1 > DECIDE_STEP
+      || STEP_SUM_SQUARE0 == STEP_BOUND_SQUARE0 || STEP_SUM_SQUARE0 == STEP_BOUND_SQUARE1
+      || STEP_SUM_SQUARE1 == STEP_BOUND_SQUARE0 || STEP_SUM_SQUARE1 == STEP_BOUND_SQUARE1
       || STEP_VAR1 + MAC_STAGES + 2 > DECIDE_STEP || STEP_LAG1 >= STEP_VAR0
       || PAIRS > DECIDE_STEP) begin : gen_schedule_error
     $error("tic_qual schedule does not fit in CAL_DECIDE - CAL_SUMS");
@@ -710,6 +817,23 @@ module tic_qual
   `TIC_QUAL_ASSERT(
       a_group_variance_width,
       group_diff_valid_q && decided[group_diff_group_q] |-> (group_diff_q >> {window_log2_now + 5'(kappa), 1'b0}) >> VAR_W == '0)
+
+  // Spread check: operands within their limbs and loaded between the shift and the decision
+  `TIC_QUAL_ASSERT(
+      a_narrow_variance_width,
+      pass_valid_q[SHIFT_LOAD] |-> (lane_diff_q[0] >> pair_shift_q) >> LIMB_W == '0 && (lane_diff_q[1] >> pair_shift_q) >> LIMB_W == '0)
+  `TIC_QUAL_ASSERT(a_narrow_group_width,
+                   bound_valid_q[0] && decided[bound_group_q[0]] |-> narrow_group >> LIMB_W == '0)
+  `TIC_QUAL_ASSERT(a_squarer_shared,
+                   square_valid_q && square_last_q |-> !bound_valid_q[BOUND_SQUARE])
+  `TIC_QUAL_ASSERT(a_deviation_sign, deviation_valid_q |-> !deviation[DEVIATION_W])
+  `TIC_QUAL_ASSERT(a_deviation_group, deviation_valid_q |-> decided[deviation_group_q])
+  `TIC_QUAL_ASSERT(a_shift_ready,
+                   pass_valid_q[SHIFT_LOAD-1] |-> busy_q && step_q >= step_t'(SCALE_STAGES))
+  `TIC_QUAL_ASSERT(a_deviation_in_time,
+                   deviation_valid_q |-> busy_q && step_q < step_t'(DECIDE_STEP - 1))
+  `TIC_QUAL_ASSERT(a_bound_in_time,
+                   bound_valid_q[BOUND_STAGES-1] |-> busy_q && step_q < step_t'(DECIDE_STEP - 1))
 
   `undef TIC_QUAL_ASSERT
 `endif
