@@ -366,6 +366,11 @@ function automatic bit [6:0] qualify(tic_window w, int group, int k_size);
   wide_t sv = 0;
   wide_t total = 0;
   wide_t spread_g;
+  int scale;
+  wide_t sv_scaled = 0;
+  wide_t sq = 0;
+  wide_t sd;
+  wide_t spread_bound;
   for (int c = 0; c < k_size; c++) begin
     int l = group * k_size + c;
     wide_t s1 = wide_t'(w.sum_z[l]);
@@ -382,11 +387,18 @@ function automatic bit [6:0] qualify(tic_window w, int group, int k_size);
   if (!(wide_t'(w.clips[group]) < wide_t'(w.cfg.clip))) fail[4] = 1;
   if (!(sv * (wide_t'(1) <<< 16) > wide_t'(w.cfg.var_min) * wide_t'(k_size) * spread_g))
     fail[5] = 1;
+
+  // variance spread on the variances scaled to 16 bits
+  scale = bitlen_wide(sp) - width - 16;
+  if (scale < 0) scale = 0;
   for (int c = 0; c < k_size; c++) begin
-    wide_t deviation = wide_t'(k_size) * wide_t'(w.variance[group*k_size+c]) - sv;
-    if (deviation < 0) deviation = -deviation;
-    if (!(deviation * (wide_t'(1) <<< 16) <= wide_t'(w.cfg.spread) * sv)) fail[6] = 1;
+    wide_t v = wide_t'(w.variance[group*k_size+c]) >>> scale;
+    sv_scaled += v;
+    sq += v * v;
   end
+  sd = wide_t'(k_size) * sq - sv_scaled * sv_scaled;
+  spread_bound = wide_t'(w.cfg.spread) * wide_t'(k_size) * (spread_g >>> scale);
+  if (!((sd <<< 33) <= spread_bound * spread_bound)) fail[6] = 1;
   return fail;
 endfunction
 

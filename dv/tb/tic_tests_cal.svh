@@ -424,10 +424,22 @@ class tic_tap_model extends tic_pin_listener;
         reasons[4] = !(clips[g] < clip_limit);
         reasons[5] = !(total_variance * 128'(1 << 16) >
                          128'(var_min) * 128'(channels) * group_variance);
-        for (int c = 0; c < channels; c++) begin
-          bit signed [127:0] spread_term = 128'(channels) * variance[g*channels+c] - total_variance;
-          if (spread_term < 0) spread_term = -spread_term;
-          if (spread_term * 128'(1 << 16) > 128'(spread) * total_variance) reasons[6] = 1;
+
+        // K SD is the sum over the channels of (K V'(c) - SV')^2, so the check is taken times K
+        begin
+          int drop = 0;
+          bit signed [127:0] scaled_total = 0;
+          bit signed [127:0] squares = 0;
+          bit signed [127:0] limit;
+          while ((sum_p[g] >>> (window_log2 + 16 + drop)) != 0) drop++;
+          for (int c = 0; c < channels; c++) scaled_total += variance[g*channels+c] >>> drop;
+          for (int c = 0; c < channels; c++) begin
+            bit signed [127:0] spread_term =
+                128'(channels) * (variance[g*channels+c] >>> drop) - scaled_total;
+            squares += spread_term * spread_term;
+          end
+          limit = 128'(spread) * 128'(channels) * (group_variance >>> drop);
+          if (squares * (128'(1) <<< 33) > 128'(channels) * limit * limit) reasons[6] = 1;
         end
         record.reasons[g] = reasons;
         record.pass[g] = reasons == 0;

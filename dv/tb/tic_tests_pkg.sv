@@ -3609,6 +3609,31 @@ package tic_tests_pkg;
       end
     endtask
 
+    // Variance-spread check of the qualification table on the channel variances of a group, with
+    // the pattern amplitude that the check compares with QUAL_SPREAD 2^-16
+    function bit spread_passes(longint variance[LANES], int k, int w, longint sp, longint group_var,
+                               longint bound, output real amplitude);
+      int shift = bitlen(sp) - w - 16;
+      wide_t scaled[LANES];
+      wide_t total = 0;
+      wide_t squares = 0;
+      wide_t sd;
+      wide_t scaled_group;
+      wide_t limit;
+      if (shift < 0) shift = 0;
+      for (int c = 0; c < k; c++) begin
+        scaled[c] = wide_t'(variance[c]) >>> shift;
+        total += scaled[c];
+        squares += scaled[c] * scaled[c];
+      end
+      sd = wide_t'(k) * squares - total * total;
+      scaled_group = wide_t'(group_var) >>> shift;
+      limit = wide_t'(bound) * wide_t'(k) * scaled_group;
+      amplitude = (scaled_group == 0) ? 0.0 :
+          $sqrt(2.0 * real'(sd)) / real'(wide_t'(k) * scaled_group);
+      return sd * (wide_t'(1) <<< 33) <= limit * limit;
+    endfunction
+
     // Fail reasons of group g from the recorded stream of window first..last, by the checks of the
     // qualification table. The wrap pairs of the first slot use the slot before the window.
     function bit [6:0] stream_reasons(int g, longint first, longint last, cal_regs_t cfg,
@@ -3628,6 +3653,7 @@ package tic_tests_pkg;
       longint sum_s1 = 0;
       longint sv = 0;
       longint group_var;
+      real amplitude;
       bit [6:0] reasons = '0;
       stats = "";
       complete = 1;
@@ -3668,17 +3694,14 @@ package tic_tests_pkg;
       reasons[3] = !(sp >= cfg.power * (longint'(1) << (w + kappa)));
       reasons[4] = !(clips < cfg.clip);
       reasons[5] = !(sv * 65536 > cfg.var_min * longint'(k) * group_var);
-      for (int c = 0; c < k; c++) begin
-        longint spread = longint'(k) * variance[c] - sv;
-        if (spread < 0) spread = -spread;
-        if (spread * 65536 > cfg.spread * sv) reasons[6] = 1;
-      end
+      reasons[6] = !spread_passes(variance, k, w, sp, group_var, cfg.spread, amplitude);
       stats = $sformatf(
-          "SC2/SC1 %.3f, power per sample %.1f, group mean %.1f, SV/(K G) %.3f",
+          "SC2/SC1 %.3f, power per sample %.1f, group mean %.1f, SV/(K G) %.3f, spread %.3f",
           (sc1 == 0) ? 0.0 : real'(sc2) / real'(sc1),
           real'(sp) / real'(window * k),
           real'(sum_s1) / real'(window * k),
-          (group_var == 0) ? 0.0 : real'(sv) / (real'(k) * real'(group_var))
+          (group_var == 0) ? 0.0 : real'(sv) / (real'(k) * real'(group_var)),
+          amplitude
       );
       return reasons;
     endfunction

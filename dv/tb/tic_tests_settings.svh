@@ -97,6 +97,16 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
     end
   endtask
 
+  // Smallest r with r^2 >= x
+  function wide_t root_up(wide_t x);
+    wide_t root = 0;
+    for (int b = 62; b >= 0; b--) begin
+      wide_t trial = root | (wide_t'(1) <<< b);
+      if (trial * trial <= x) root = trial;
+    end
+    return (root * root == x) ? root : root + 1;
+  endfunction
+
   // Fail reasons of group g over the window first..last by the checks of the qualification table,
   // from the recorded stream, with the statistic of every check in the units of its register and
   // its limit: the largest bound that the window still passes for a check with a lower bound, the
@@ -110,14 +120,18 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
     int lo = g * k;
     int w = cfg.window_log2;
     wide_t window = wide_t'(1) <<< w;
-    wide_t spread_num = 0;
+    wide_t spread_num;
+    wide_t spread_den;
+    wide_t spread_limit;
+    wide_t scaled_sum = 0;
+    wide_t squares = 0;
+    int shift;
     longint sc1 = 0;
     longint sc2 = 0;
     longint sp = 0;
     longint sum_s1 = 0;
     longint sv = 0;
     longint clips = 0;
-    longint widest = 0;
     longint group_var;
     longint s1[LANES];
     longint s2[LANES];
@@ -175,15 +189,21 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
     reasons[3] = !(wide_t'(sp) >= (wide_t'(cfg.power) <<< (w + kappa)));
     reasons[4] = !(clips < cfg.clip);
     reasons[5] = !((wide_t'(sv) <<< 16) > wide_t'(cfg.var_min) * wide_t'(k) * wide_t'(group_var));
+
+    // variance spread, SD 2^33 against (QUAL_SPREAD K G')^2
+    shift = bitlen(sp) - w - 16;
+    if (shift < 0) shift = 0;
     for (int c = 0; c < k; c++) begin
-      longint spread = longint'(k) * variance[c] - sv;
-      if (spread < 0) spread = -spread;
-      if (spread > widest) widest = spread;
-      if ((wide_t'(spread) <<< 16) > wide_t'(cfg.spread) * wide_t'(sv)) reasons[6] = 1;
+      wide_t scaled = wide_t'(variance[c]) >>> shift;
+      scaled_sum += scaled;
+      squares += scaled * scaled;
     end
+    spread_num   = (wide_t'(k) * squares - scaled_sum * scaled_sum) <<< 33;
+    spread_den   = wide_t'(k) * (wide_t'(group_var) >>> shift);
+    spread_limit = wide_t'(cfg.spread) * spread_den;
+    if (spread_num > spread_limit * spread_limit) reasons[6] = 1;
 
     // statistics in register units and the limits
-    spread_num = wide_t'(widest) <<< 16;
     if (sp != 0) begin
       statistic[0] = real'(sc1) * 16384.0 / real'(sp);
       statistic[1] = statistic[0];
@@ -201,9 +221,10 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
       statistic[5] = real'(sv) * 65536.0 / (real'(k) * real'(group_var));
       limit[5] = longint'(((wide_t'(sv) <<< 16) - 1) / (wide_t'(k) * wide_t'(group_var)));
     end
-    if (sv != 0) begin
-      statistic[6] = real'(widest) * 65536.0 / real'(sv);
-      limit[6] = longint'((spread_num + wide_t'(sv) - 1) / wide_t'(sv));
+    if (spread_den != 0) begin
+      wide_t root = root_up(spread_num);
+      statistic[6] = $sqrt(real'(spread_num)) / real'(spread_den);
+      limit[6] = longint'((root + spread_den - 1) / spread_den);
     end
     return reasons;
   endfunction
