@@ -4856,6 +4856,7 @@ package tic_tests_pkg;
   `include "tic_tests_fold.svh"
   `include "tic_tests_schedule.svh"
   `include "tic_tests_corner_end.svh"
+  `include "tic_tests_qual.svh"
 
   // ENTRY
   task automatic run_test(virtual tic_tb_if vif);
@@ -4967,6 +4968,7 @@ package tic_tests_pkg;
         if (test == null) test = fold_test_for(name, vif, longint'(seed));
         if (test == null) test = schedule_test_for(name, vif, longint'(seed));
         if (test == null) test = corner_end_test_for(name, vif, longint'(seed));
+        if (test == null) test = qual_test_for(name, vif, longint'(seed));
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
