@@ -25,7 +25,8 @@ module tic_qual
   localparam int unsigned MAC_STAGES = 4;  // issue to result
   localparam int unsigned GROUP_VAR_STAGES = 2;  // result to G
   localparam int unsigned BOUND_STAGES = 4;  // G to spread bound
-  localparam int unsigned BOUND_SQUARE = 2;  // G to the squarer
+  localparam int unsigned BOUND_ROOT = 1;  // G to QUAL_SPREAD K G' in the squarer
+  localparam int unsigned BOUND_SQUARE = 2;  // G to its square
   localparam int unsigned TOTAL_READY = LANE_W + 1;  // adder tree and magnitude
 
   localparam int unsigned STEP_BW_LO0 = 1;
@@ -38,11 +39,8 @@ module tic_qual
   localparam int unsigned STEP_LAG1 = STEP_SQUARE1 + 3;
   localparam int unsigned STEP_VAR0 = STEP_SQUARE0 + 2 + MAC_STAGES + GROUP_VAR_STAGES;
   localparam int unsigned STEP_VAR1 = STEP_SQUARE1 + 2 + MAC_STAGES + GROUP_VAR_STAGES;
-  // Steps on which the shared squarer takes SV' of each group, and the bound root of each group
-  localparam int unsigned STEP_SUM_SQUARE0 = PAIRS / 2 - 1 + PASS_STAGES;
+  localparam int unsigned STEP_SUM_SQUARE0 = PAIRS / 2 - 1 + PASS_STAGES;  // squarer takes SV'
   localparam int unsigned STEP_SUM_SQUARE1 = PAIRS - 1 + PASS_STAGES;
-  localparam int unsigned STEP_BOUND_SQUARE0 = STEP_VAR0 + BOUND_SQUARE;
-  localparam int unsigned STEP_BOUND_SQUARE1 = STEP_VAR1 + BOUND_SQUARE;
 
   // WIDTHS
   localparam int unsigned LIMB_W = 16;
@@ -544,13 +542,12 @@ module tic_qual
     end
   end
 
-  // QUAL_SPREAD K G', from G as soon as the group has it
+  // K G', from G as soon as the group has it
   logic    [BOUND_STAGES-1:0] bound_valid_q;
   logic    [BOUND_STAGES-1:0] bound_group_q;
   var_t                       group_var_scaled;  // G'
   logic    [VAR_W+LANE_W-1:0] narrow_group;
   narrow_t                    narrow_group_q;  // K G'
-  logic    [   PRODUCT_W-1:0] bound_root_q;
 
   assign group_var_scaled = group_var_q[bound_group_q[0]] >> scale_q[bound_group_q[0]];
   assign narrow_group = (VAR_W + LANE_W)'(group_var_scaled) << kappa;
@@ -566,22 +563,28 @@ module tic_qual
   always_ff @(posedge clk_i) begin
     bound_group_q  <= {bound_group_q[BOUND_STAGES-2:0], group_diff_group_q};
     narrow_group_q <= narrow_t'(narrow_group);
-    bound_root_q   <= narrow_group_q * cfg_q.spread;
   end
 
   // Shared squarer
-  // SV'^2 and the square of the bound root in 16-bit limbs, x = high 2^16 + low. The two never meet
-  // on one step, so SV' takes the squarer only in the cycle after a group's last sum.
-  logic [PRODUCT_W-1:0] square_operand;
-  logic [PRODUCT_W-1:0] square_high_q;  // high^2
-  logic [PRODUCT_W-1:0] square_cross_q;  // high low
-  logic [PRODUCT_W-1:0] square_low_q;  // low^2
+  // Squares x = high 2^16 + low in 16-bit limbs: SV' in the cycle after a group's last sum, and the
+  // bound root QUAL_SPREAD K G' a cycle after the cross multiplier has formed it. None of these
+  // steps meet.
+  logic    [PRODUCT_W-1:0] square_operand;
+  narrow_t                 cross_high;
+  narrow_t                 cross_low;
+  logic    [PRODUCT_W-1:0] square_high_q;  // high^2
+  logic    [PRODUCT_W-1:0] square_cross_q;  // high low, or the bound root
+  logic    [PRODUCT_W-1:0] square_low_q;  // low^2
 
-  assign square_operand = square_valid_q && square_last_q ? PRODUCT_W'(narrow_sum_q) : bound_root_q;
+  assign square_operand = square_valid_q && square_last_q ? PRODUCT_W'(narrow_sum_q) :
+      square_cross_q;
+  assign cross_high = bound_valid_q[BOUND_ROOT] ? narrow_group_q :
+      square_operand[PRODUCT_W-1:LIMB_W];
+  assign cross_low = bound_valid_q[BOUND_ROOT] ? cfg_q.spread : square_operand[LIMB_W-1:0];
 
   always_ff @(posedge clk_i) begin
     square_high_q  <= square_operand[PRODUCT_W-1:LIMB_W] * square_operand[PRODUCT_W-1:LIMB_W];
-    square_cross_q <= square_operand[PRODUCT_W-1:LIMB_W] * square_operand[LIMB_W-1:0];
+    square_cross_q <= cross_high * cross_low;
     square_low_q   <= square_operand[LIMB_W-1:0] * square_operand[LIMB_W-1:0];
   end
 
@@ -778,13 +781,19 @@ module tic_qual
   `define TIC_QUAL_ASSERT(name, prop) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
+  function automatic bit squarer_taken(input int unsigned at_step);
+    return at_step == STEP_VAR0 + BOUND_ROOT || at_step == STEP_VAR0 + BOUND_SQUARE ||
+        at_step == STEP_VAR1 + BOUND_ROOT || at_step == STEP_VAR1 + BOUND_SQUARE;
+  endfunction
+
+  localparam bit SQUARER_CLASH = squarer_taken(STEP_SUM_SQUARE0) || squarer_taken(STEP_SUM_SQUARE1);
+
   // Static schedule: every operand is ready when its step comes, and the spread check of each group
   // lands by the decision step.
   if (MAC_LIMBS != 4 || STEP_SQUARE0 < TOTAL_READY || SCALE_STAGES > SHIFT_LOAD
       || PAIRS + SQUARE_STAGES + SPREAD_STAGES - 1 > DECIDE_STEP
       || STEP_VAR1 + BOUND_STAGES + 1 > DECIDE_STEP
-      || STEP_SUM_SQUARE0 == STEP_BOUND_SQUARE0 || STEP_SUM_SQUARE0 == STEP_BOUND_SQUARE1
-      || STEP_SUM_SQUARE1 == STEP_BOUND_SQUARE0 || STEP_SUM_SQUARE1 == STEP_BOUND_SQUARE1
+      || STEP_VAR1 + BOUND_ROOT <= STEP_VAR0 + BOUND_SQUARE || SQUARER_CLASH
       || STEP_VAR1 + MAC_STAGES + 2 > DECIDE_STEP || STEP_LAG1 >= STEP_VAR0
       || PAIRS > DECIDE_STEP) begin : gen_schedule_error
     $error("tic_qual schedule does not fit in CAL_DECIDE - CAL_SUMS");
@@ -824,8 +833,10 @@ module tic_qual
       pass_valid_q[SHIFT_LOAD] |-> (lane_diff_q[0] >> pair_shift_q) >> LIMB_W == '0 && (lane_diff_q[1] >> pair_shift_q) >> LIMB_W == '0)
   `TIC_QUAL_ASSERT(a_narrow_group_width,
                    bound_valid_q[0] && decided[bound_group_q[0]] |-> narrow_group >> LIMB_W == '0)
-  `TIC_QUAL_ASSERT(a_squarer_shared,
-                   square_valid_q && square_last_q |-> !bound_valid_q[BOUND_SQUARE])
+  `TIC_QUAL_ASSERT(
+      a_squarer_shared,
+      square_valid_q && square_last_q |-> !bound_valid_q[BOUND_ROOT] && !bound_valid_q[BOUND_SQUARE])
+  `TIC_QUAL_ASSERT(a_squarer_bound, bound_valid_q[BOUND_ROOT] |-> !bound_valid_q[BOUND_SQUARE])
   `TIC_QUAL_ASSERT(a_deviation_sign, deviation_valid_q |-> !deviation[DEVIATION_W])
   `TIC_QUAL_ASSERT(a_deviation_group, deviation_valid_q |-> decided[deviation_group_q])
   `TIC_QUAL_ASSERT(a_shift_ready,
