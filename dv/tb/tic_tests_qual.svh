@@ -95,6 +95,7 @@ class tic_test_qual_steady extends tic_target_test;
     int other_failed[GROUPS];
     int passed[GROUPS];
     real largest[GROUPS];
+    real sum[GROUPS];
     bit [31:0] count;
     impairments(NoiseRms);
     for (int g = 0; g < GROUPS; g++) env.fe.set_gauss(g, SteadyRms, 0.2);
@@ -128,6 +129,7 @@ class tic_test_qual_steady extends tic_target_test;
       other_failed[g] = 0;
       passed[g] = 0;
       largest[g] = 0.0;
+      sum[g] = 0.0;
     end
     foreach (decided[j]) begin
       tic_window w = decided[j];
@@ -137,6 +139,7 @@ class tic_test_qual_steady extends tic_target_test;
       for (int g = 0; g < groups; g++) begin
         real amplitude = spread_amplitude(w, g);
         if (amplitude > largest[g]) largest[g] = amplitude;
+        sum[g] += amplitude;
         if (record != null)
           check(
               record.reasons[g] == w.reasons[g] && record.reasons[g] == status_read[j][8*g+:7] &&
@@ -175,7 +178,7 @@ class tic_test_qual_steady extends tic_target_test;
             passed[g]
             ));
       note($sformatf(
-           "SUMMARY qual_steady %0d %s K %0d seed %0d group %0d windows %0d failed %0d spread %0d largest_spread %0.4f",
+           "SUMMARY qual_steady %0d %s K %0d seed %0d group %0d windows %0d failed %0d spread %0d mean_spread %0.4f largest_spread %0.4f",
            LANES,
            mode_name(),
            channels,
@@ -184,6 +187,7 @@ class tic_test_qual_steady extends tic_target_test;
            decided.size(),
            failed[g],
            spread_failed[g],
+           sum[g] / real'(decided.size()),
            largest[g]
            ));
     end
