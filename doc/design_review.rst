@@ -494,3 +494,16 @@ says. They are kept here so that every fix has its test.
        other assertion on unreset pipeline data was run against such a pulse.
      - ``reset_pulse`` (pulses at offsets across the clock period, in calibration, with an APB access
        in the first cycles after release, both builds).
+   * - F25
+     - medium
+     - Steady band-limited Gaussian input at K = 32 and W = 256: each channel's variance scatters by
+       about 9% of its mean, and the spread check, which bounded every channel alone, refused about one
+       window in ten (46 of 512 in one run, no other check failing). Each refused window cost the late
+       loops and the late tracker three windows, and the K = 32 residual after 2^17 frames rose from
+       0.0083 to 0.0088 Ts over seeds 7 to 30.
+     - The spread check bounds the sum of the squared deviations of all channel variances, scaled to
+       16 bits, by the group variance. A tone pattern of amplitude rho gives the same sum at any phase,
+       so the refused band is unchanged, while the scatter of steady input averages over the channels.
+     - ``qual_steady`` (both builds, each mode, 512 windows), unit ``tic_qual_tb`` (patterns either side
+       of the bound, the scaling boundary, both groups), and the release 1.0 residual figures that
+       ``make regress`` checks.

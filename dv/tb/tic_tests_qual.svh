@@ -1,8 +1,8 @@
 // QUALIFICATION OF A STEADY INPUT
 // Band-limited Gaussian input under the mismatch of the targets, with calibration running from
 // reset. The channel variances of such input scatter by about sqrt(2/W) from window to window, and
-// the spread check must absorb that scatter: at K >= 8 every window qualifies, and at K = 4 no
-// more than three windows of a run fail the spread check. QUAL_STATUS is read after every
+// the spread check must absorb that scatter: at K >= 16 every window qualifies, and at K = 4 and 8
+// no more than three windows of a run fail the spread check. QUAL_STATUS is read after every
 // decision, and both it and the model's decision are held to the tap model's decision from the
 // output stream. +WINDOWS sets the windows of the running mode.
 class tic_test_qual_steady extends tic_target_test;
@@ -192,7 +192,7 @@ class tic_test_qual_steady extends tic_target_test;
            ));
     end
 
-    if (channels >= 8) begin
+    if (channels >= 16) begin
       for (int g = 0; g < groups; g++)
       check(failed[g] == 0, $sformatf(
             "group %0d (K = %0d): every window qualifies, %0d of %0d fail",

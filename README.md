@@ -8,8 +8,8 @@ and moves the analog skew trims. The coefficients live in four commit banks, so 
 corrected with exactly one set, and analog skew trims land together with their digital compensation on
 the same frame.
 
-This is release 1.0 with four fixes to the calibration plane made after it (`doc/design_review.rst`,
-F21 to F24). The ID register reads major version 1 and minor version 0 in its low byte (0x10,
+This is release 1.0 with five fixes to the calibration plane made after it (`doc/design_review.rst`,
+F21 to F25). The ID register reads major version 1 and minor version 0 in its low byte (0x10,
 `doc/interface.rst`, Registers), and `sw/tic_regs.h` gives the same fields.
 
 ```
@@ -56,10 +56,12 @@ F21 to F24). The ID register reads major version 1 and minor version 0 in its lo
   The MSD bank keeps lags 1 to 3 of every channel, wrap pairs included, in 48-bit accumulators in block
   mode (eq. (10)) or recursive mode (eq. (11), beta = 2^-4 to 2^-20).
 - Qualification of every window: bandwidth, lag ratio, power floor, clip count, variance ratio and
-  variance spread, all by cross-multiplication. Tones within 0.39 fs/(KW) of an odd multiple of
-  fs/(2K) fail the variance-spread check in every window and are not calibrated (4.8e-5, 9.6e-5,
-  1.9e-4 and 3.8e-4 fs at K = 32, 16, 8 and 4 with the reset window of 256 slots), because their
-  channel gains cannot be told apart from the tone's phase.
+  variance spread, all by cross-multiplication. The spread check bounds the summed squared deviations
+  of all channel variances, so steady Gaussian input fails it in none of 400,000 windows at K = 32 and
+  in about 3 of 10^4 at K = 4 and 8 (doc/estimator.rst, Variance spread on steady input). Tones within 0.39 fs/(KW) of an odd multiple of fs/(2K) fail it
+  in every window and are not calibrated (4.8e-5, 9.6e-5, 1.9e-4 and 3.8e-4 fs at K = 32, 16, 8 and 4
+  with the reset window of 256 slots), because their channel gains cannot be told apart from the
+  tone's phase.
 - Offset and gain loops on gated window sums of every channel, normalized to the group mean, with a gain
   that halves each time the loop count doubles (up to OG_RAMP halvings), 16 fraction bits per mode,
   rounding to nearest and leakage. Once a loop's gain is 2^-4 or less it runs one window late, so a window
