@@ -1669,7 +1669,7 @@ random slot, with calibration running.
      - -78.93 dBc
 
 Over every ``cal_corner_end`` run of ``make regress`` (612 spectra after a corner in 40 runs) the
-worst spur is -74.5 dBc. The corner tests freeze the block at the end of each corner, so the first
+worst spur was -74.5 dBc with this rule alone, and is -73.8 dBc with check 6 in its present form. The corner tests freeze the block at the end of each corner, so the first
 window after the release is no longer taken, which costs each corner one more window of loop delay.
 The 80 spur runs keep their worst figures, and the RMSE residual over seeds 1 to 6 moved by -3% to
 +5% per interleave factor (README, Measured results).
@@ -1753,6 +1753,47 @@ average in the spatial mode of the tone, where it adds to rho in amplitude. Tone
 lobe of rho (0.217, near 0.71 fs/(KW)) then fail in up to 2% of the windows, from 7 of the 64 front
 ends. At K = 8, 16 and 32 no tone beyond 0.40 fs/(KW) failed. With converged gains, as above, the
 side lobe passes.
+
+Each steady window that the bound on each channel alone refused cost the late loops and the late
+tracker three windows (Windows after a failing input). The RMSE runs of ``make regress`` on the RTL
+with each form of check 6 (residual, RMS over the groups of seeds 1 to 6 at 2^17 frames, and over
+seeds 2 to 7 of the large build at 2^20 frames with ``scripts/run_tests.sh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Each channel, 2^17 frames
+     - Check 6, 2^17 frames
+     - Each channel, 2^20 frames
+     - Check 6, 2^20 frames
+   * - 4
+     - 0.0045 Ts
+     - 0.0045 Ts
+     - not run
+     - not run
+   * - 8
+     - 0.0043 Ts
+     - 0.0042 Ts
+     - not run
+     - not run
+   * - 16
+     - 0.0058 Ts
+     - 0.0053 Ts
+     - 0.00159 Ts
+     - 0.00150 Ts
+   * - 32
+     - 0.0099 Ts (0.0088 over seeds 7 to 30)
+     - 0.0086 Ts (0.0076 over seeds 7 to 30)
+     - 0.00198 Ts
+     - 0.00246 Ts
+
+At 2^17 frames every K gains or holds. At K = 32 and 2^20 frames the residual is larger with check 6
+in five of the six seeds, although every window is now taken. In seed 3, for example, the residual
+stays between 0.0028 and 0.0047 Ts from 2^17 frames on, where the per-channel form took 3,719 of 4,096
+windows and fell from 0.0056 to 0.0034 Ts. We have not isolated the cause. One candidate is that the
+windows with one straying channel variance also carry the largest tracker errors, so refusing them
+helped the late, nearly flat part of the schedule. The miss is listed in the known issues.
 
 Skew RMSE before the tracker's late runs
 ----------------------------------------

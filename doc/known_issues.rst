@@ -10,15 +10,22 @@ Targets missed
 ==============
 
 - Skew RMSE of at most 0.002 Ts on Gaussian input at 2^17 frames (``cal_rmse_single``,
-  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0043 Ts at K = 8, 0.0058 Ts at
-  K = 16 and 0.0099 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.08,
-  1.13 and 1.35 times the tracker theory. The floor of the reset estimator is already 0.0030 to
+  ``cal_rmse_dual``). The sampling error left is 0.0045 Ts at K = 4, 0.0042 Ts at K = 8, 0.0053 Ts at
+  K = 16 and 0.0086 Ts at K = 32 (RMS over the groups of seeds 1 to 6, ``make regress``), 1.18, 1.05,
+  1.04 and 1.18 times the tracker theory. The floor of the reset estimator is already 0.0030 to
   0.0058 Ts and the tracker theory 0.0038 to 0.0073 Ts. At K = 32 one spatial mode pair holds 61% of
   the tracker's error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of
-  sets), and seeds 1 to 6 lie above that range. Over seeds 7 to 30 the residual is 0.0088 Ts, 1.20
-  times the theory (``make regress``). Before the tracker's late runs every mode pair agrees with the theory within 14% except the
-  slowest, which is 11% above it (doc/estimator.rst, Slowest modes at K = 32). With TRACK_FLOOR 12
-  every K holds 0.002 Ts after 2^20 frames.
+  sets). Over seeds 7 to 30 the residual is 0.0076 Ts, 1.04 times the theory (``make regress``).
+  With TRACK_FLOOR 12 every K but K = 16 group 1 of seed 1 holds 0.002 Ts after 2^20 frames.
+- The 2^20-frame RMSE runs at K = 16 and 32 are worse than in release 1.0, and ``make regress`` fails
+  its comparison with the release figures on them. Seed 1 holds 0.002 Ts from 1,032,192 frames at
+  K = 32 (704,512 in release 1.0), and group 1 of K = 16 ends at 0.00215 Ts (507,904 frames). Over
+  seeds 2 to 7 of the large build the residual at 2^20 frames is 0.00246 Ts RMS at K = 32 against
+  0.00198 Ts before the spread check summed the channel deviations (0.00150 against 0.00159 Ts at
+  K = 16), while at
+  2^17 frames every K is at or below its release figure. The spread check now passes every steady
+  window at K = 32, where the bound on each channel alone refused about one in ten. The cause of the
+  slower late convergence was not isolated.
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
   0.0078 Ts at K = 16 and 0.0110 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
   sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning
@@ -54,7 +61,7 @@ Targets missed
   Detailed-routing memory grows with the die (2.4 GB at 44 um, 9.5 GB at 99 um, 12.9 GB at 145 um).
 - Layout: tic_og_est (45,347 cells, 121 um die) had 15,829 router violations after its first
   detailed-routing pass at 12.4 GB and was stopped to free the machine. One attempt.
-- Layout: not laid out: tic_qual (35,441 cells) and tic_track_ring (33,008 cells), about two hours
+- Layout: not laid out: tic_qual (40,353 cells) and tic_track_ring (33,008 cells), about two hours
   each alone on this machine, tic_msd_est, the own logic of tic_offgain, tic_msd, tic_track and
   tic_calseq, and tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells), which pass 40,000
   cells and have no lane parameter for a reduced size.

@@ -103,8 +103,8 @@ CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds 
 seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with
 `dv/regress.list`, which holds the RMSE seeds 2 to 6 (2 to 30 at K = 32), the RMSE runs over 2^20 frames and more
 seeds of `cal_corner_end`, with random corner sequences. It prints
-every SUMMARY line and a table of the runs that failed or are known, and fails on a failed run that is not marked known.
-It is not part of CI.
+every SUMMARY line and a table of the runs that failed or are known, and fails on a failed run that is not marked known
+or on an RMSE residual worse than release 1.0 (`dv/python/tic_cal_summary.py`). It is not part of CI.
 
 | Target | What it does |
 |---|---|
@@ -140,18 +140,18 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Corrector spurs, trims taking the coarse skew, residual d loaded, tones 0.02 to 0.24 fs | -70 dBc | worst -77.7 dBc (small, dual), -79.8 dBc (large, dual) | `make test` (static_trimmed) |
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
 | Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -76.7 dBc (small, single, seed 10), -72.0 dBc (small, dual, seed 20), -81.5 dBc (large, single, seed 19), -80.3 dBc (large, dual, seed 4) | `make test` and `make regress` (cal_spurs_single, cal_spurs_dual, all 80 runs in both) |
-| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0043 (K = 8), 0.0058 (K = 16), 0.0099 Ts (K = 32), 1.08 to 1.35 times the tracker theory, 0.0088 Ts at K = 32 over seeds 7 to 30 (1.20 times), because one spatial mode pair holds most of the error at K = 32; the block's own estimate 0.0092, 0.0073, 0.0078 and 0.0110 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
-| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 311,296 and 573,440 frames (K = 4, two groups), 475,136 (K = 8), 688,128 and 507,904 (K = 16) and 917,504 frames (K = 32); the block's own estimate does not hold it within 2^20 frames at any K (0.0042 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
+| Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0042 (K = 8), 0.0053 (K = 16), 0.0086 Ts (K = 32), 1.04 to 1.18 times the tracker theory, 0.0076 Ts at K = 32 over seeds 7 to 30 (1.04 times), each at or below its release 1.0 figure (0.0045, 0.0044, 0.0055, 0.0102 and 0.0083 Ts); the block's own estimate 0.0092, 0.0071, 0.0075 and 0.0093 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
+| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 311,296 and 573,440 frames (K = 4, two groups), 180,224 (K = 8), 671,744 frames for group 0 at K = 16 while group 1 ends at 0.00215 Ts, and from 1,032,192 frames at K = 32, so K = 16 and 32 are worse than release 1.0 (688,128 and 507,904, and 704,512 frames, known issue); the block's own estimate does not hold it within 2^20 frames at any K (0.0042 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -77.2 to -83.9 dBc in every case | `make test` (cal_switch_back, cal_midway) |
 | Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -82.6 to -85.9 dBc, small dual-input -73.7 to -85.0 dBc (clipping corner worst), large single-input -81.3 to -83.6 dBc, large dual-input -78.9 to -83.0 dBc | `make test` (cal_corners_single, cal_corners_dual) |
-| Corner inputs that start and end inside a window while calibration runs | -70 dBc, nothing of a failing input in the coefficients | fs/M tone over six windows and 70 (large) or 90 (small) slots of the seventh: -80.6 to -85.1 dBc eight windows later (seeds 1 to 6, both builds); the six corners in random order from random slot to random slot: worst -74.5 dBc over 612 measurements of 40 runs | `make test` and `make regress` (cal_corner_end) |
+| Corner inputs that start and end inside a window while calibration runs | -70 dBc, nothing of a failing input in the coefficients | fs/M tone over six windows and 70 (large) or 90 (small) slots of the seventh: -80.6 to -85.1 dBc eight windows later (seeds 1 to 6, both builds); the six corners in random order from random slot to random slot: worst -73.8 dBc over 612 measurements of 40 runs | `make test` and `make regress` (cal_corner_end) |
 | Learned trim step against the true step, steps 10% to 20% off | learned within the step range and toward the true step | every non-reference channel moves toward its true step (error 0.28 to 0.75 of the nominal error after three events, 71 channels); learning waits for the tracker gain floor, so the RMSE runs keep the reset steps, and within 2^17 frames on Gaussian input no rule on the block's estimates moves every step toward its true step (doc/estimator.rst, Step information within 2^17 frames) | `make test` (track_learn_single, track_learn_dual), `dv/python/tic_learn_bound.py` on `make rmse-long RMSE_ARGS="+BUDGET +LEARN_LOG"` |
 | Skew drift of 0.002 Ts over 2^16 frames, then a freeze of 2^15 slots | tracked, and nothing moves while frozen | worst error during the ramp 0.00025 to 0.00034 Ts at the TRACK_FLOOR of 6 that the drift runs set, in every drift run of both builds, 0.00059 Ts at 7, and 0.00188 Ts at the reset floor of 12, beyond the test's bound (known issue); lower floors miss -70 dBc in spur runs (doc/estimator.rst, Gain floor and drift), so the reset value stays 12; every count and coefficient held while frozen | `make test` (track_drift_single, track_drift_dual), `scripts/run_tests.sh` with `+TRACK_FLOOR` |
 | Skew RMSE floor at 2^17 frames, reset estimator (theory) | 0.002 Ts | 0.0030 (K = 4), 0.0032 (8), 0.0041 (16), 0.0058 Ts (32); the tracker's own theory 0.0040 to 0.0077 Ts | `make theory` (`tic_theory.py --floor`) |
 | Skew RMSE at 2^17 frames, lowest-floor register setting (doc/estimator.rst) | 0.002 Ts | missed: floor 0.0018 (K = 4), 0.0023 (8), 0.0026 (16), 0.0030 Ts (32), tracker theory 0.0022 to 0.0049 Ts, block residual 0.0033 (K = 4), 0.0039 (8), 0.0038 and 0.0049 (16), 0.0065 Ts (32); 71 of 80 spur runs meet -70 dBc against 72 at the reset setting (four small-build runs and large dual seed 19 lost at tones of 0.228 to 0.240 fs, large single seeds 2 and 6 and dual seeds 2 and 12 gained), so the reset weights stay | `make theory` (`tic_theory.py --best`), `scripts/run_tests.sh --one` (cal_rmse_single, cal_rmse_dual, cal_spurs_single, cal_spurs_dual) |
 | Timing at 425 MHz, slow corner, before placement | 2.35 ns | both builds assembled from their unit netlists, every path between units timed: small worst slack +448.3 ps, large +173.4 ps, both from tic_ctx's mode copy to the tic_trim step registers, total negative slack 0, no failing and no unconstrained endpoint; every unit alone meets, worst large tic_trim +58.6 ps and large tic_msd +269.4 ps (mapped with ABC's speed script) | `make synth-assembled-small`, `make synth-assembled-large` |
 | Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | missed for the build as a whole: every layout that finished meets (on the release RTL tic_out, tic_solve, tic_fd_lane and tic_offgain_lane, the rest on earlier RTL, table under Layout); tic_csr and tic_ctx did not route in two attempts, tic_og_est was stopped in routing, and tic_qual, tic_track_ring and the other parts listed under Layout are in no layout (known issue) | `make pnr PNR_UNITS=<layout>` |
-| Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers, 2 trim strobes) matches the reference model's expected outputs with 0 mismatches on the netlist of the present RTL; Icarus took 255 s and 7.6 GB to build and 619 s and 3.0 GB to run beside other runs | `make gls` |
+| Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers, 2 trim strobes) matches the reference model's expected outputs with 0 mismatches on the netlist of the present RTL; Icarus took 121 s and 7.6 GB to build and 511 s and 3.0 GB to run beside other runs | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | the synthesized netlist of the present RTL passes in Icarus (400 frames, a capture, 64 reads); the routed netlist (`GLS_NETLIST`) passed on older RTL and was not run again | `make gls` |
 | RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, 1 minute alone and 4 to 5 minutes beside the other CI lanes; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
@@ -161,18 +161,18 @@ reset estimator and the tracker theory that of the reset tracker (`make theory`)
 own estimate the RMS over the groups of seeds 1 to 6 at 2^17 frames, and the last two columns the
 2^20-frame runs of seed 1 (`make regress`).
 
-The regression figures are of the present RTL. Its runs were made as the calibration lines of the
-CI run's `make test` and the lines of `dv/regress.list` with `scripts/run_tests.sh`, and
-`scripts/regress_report.py`, which `make regress` calls, reported them together (188 runs, no failure
-outside the known list). The lowest-floor row was measured on the RTL before the tracker ran one window
+The regression figures are of the present RTL, from one `make regress` run (188 runs, no failed run
+outside the known list). `make regress` also compares the residual of every K with the release 1.0
+figures, and on the present RTL it fails that comparison for the 2^20-frame runs at K = 16 and 32
+(known issue). The lowest-floor row was measured on the RTL before the tracker ran one window
 late from gain shift 8 on, and was not measured again.
 
 | K | Floor (Ts) | Tracker theory (Ts) | Residual (Ts) | Own estimate (Ts) | Residual holds 0.002 Ts from (frames) | Own estimate holds 0.002 Ts from |
 |---|---:|---:|---:|---:|---|---|
 | 4 | 0.0030 | 0.0038 | 0.0045 | 0.0092 | 311,296 and 573,440 | not within 2^20 |
-| 8 | 0.0032 | 0.0040 | 0.0043 | 0.0073 | 475,136 | not within 2^20 |
-| 16 | 0.0041 | 0.0051 | 0.0058 | 0.0078 | 688,128 and 507,904 | not within 2^20 |
-| 32 | 0.0058 | 0.0073 | 0.0099 (0.0088 over seeds 7 to 30) | 0.0110 (0.0112) | 917,504 | not within 2^20 |
+| 8 | 0.0032 | 0.0040 | 0.0042 | 0.0071 | 180,224 | not within 2^20 |
+| 16 | 0.0041 | 0.0051 | 0.0053 | 0.0075 | 671,744 and not within 2^20 | not within 2^20 |
+| 32 | 0.0058 | 0.0073 | 0.0086 (0.0076 over seeds 7 to 30) | 0.0093 (0.0102) | 1,032,192 | not within 2^20 |
 
 The first rows come from the Verilator testbench, whose bit-exact reference model is written from the
 specification. Both builds are timed whole before placement, from their unit netlists. Only parts of the
@@ -193,16 +193,16 @@ all, on this 8-core machine while test runs shared it.
 | tic_calseq | 168,176 | 22,751 | 17,275 | 0 | 264,655 | 36,007 | 31,704 | 0 |
 | tic_offgain | 138,876 | 17,708 | 10,830 | 0 | 386,169 | 49,117 | 30,736 | 0 |
 | tic_fdcorr | 92,266 | 11,967 | 5,692 | 0 | 366,552 | 47,564 | 22,444 | 0 |
-| tic_qual | 35,441 | 4,709 | 3,291 | 0 | 48,144 | 6,635 | 5,627 | 0 |
+| tic_qual | 40,353 | 5,219 | 3,316 | 0 | 53,199 | 7,175 | 5,656 | 0 |
 | tic_trim | 31,323 | 3,885 | 2,289 | 0 | 144,795 | 16,825 | 8,739 | 0 |
 | tic_ctx | 23,371 | 3,071 | 3,501 | 0 | 81,385 | 10,793 | 13,583 | 0 |
 | tic_csr | 19,682 | 2,670 | 3,186 | 0 | 72,663 | 9,317 | 10,160 | 0 |
 | tic_ingest | 4,759 | 639 | 756 | 0 | 36,542 | 4,200 | 2,980 | 0 |
 | tic_out | 1,385 | 1,905 | 177 | 2 | 4,368 | 6,409 | 585 | 3 |
 | tic_rst_sync | 5 | 1 | 2 | 0 | 5 | 1 | 2 | 0 |
-| total | 707,046 | 93,805 | 59,101 | 4 | 2,111,955 | 276,060 | 166,154 | 11 |
+| total | 711,958 | 94,315 | 59,126 | 4 | 2,117,010 | 276,600 | 166,183 | 11 |
 
-The sample path and the estimators dominate. tic_msd, tic_offgain, tic_fdcorr and tic_calseq hold 84% of
+The sample path and the estimators dominate. tic_msd, tic_offgain, tic_fdcorr and tic_calseq hold 83% of
 the small build's cells, because every lane keeps wide accumulators with a live and a committed copy,
 every lane of the corrector has its own derivative FIRs and products, and the tracker of tic_calseq
 solves the ring. In the large build tic_msd holds a third of the cells, most of them in the lag sums and
@@ -237,9 +237,9 @@ are not figures of the release. tic_trim, tic_ingest, tic_fd_fir, tic_fdcorr, ti
 and tic_msd_lane need a layout of the release RTL.
 
 The fixes after release 1.0 changed tic_og_defer, which is part of tic_offgain's own logic, the own
-logic of tic_track and of tic_calseq, and an assertion of tic_offgain, which is not synthesized. No
-layout of the table holds any of them, so no row was laid out again, and the release rows are also
-rows of the present RTL. Those own logic parts are still in no layout.
+logic of tic_track and of tic_calseq, the variance-spread check of tic_qual, and an assertion of
+tic_offgain, which is not synthesized. No layout of the table holds any of them, so no row was laid
+out again, and the release rows are also rows of the present RTL. Those parts are still in no layout.
 
 | Layout | RTL | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Area (um^2) | Utilization | Die (um) | Power WC (mW) | Result |
 |---|---|---:|---|---|---:|---:|---:|---:|---:|---|
@@ -268,7 +268,7 @@ Every layout that finished meets. The misses and the parts of the small build in
 - tic_og_est (45,347 cells) had 12,362 violations partway into its second detailed-routing pass at
   13.4 GB on a 121 um die and was stopped, one attempt. A lower utilization needs a larger die and
   more memory.
-- Not laid out: tic_qual (35,441 cells) and tic_track_ring (33,008 cells), each of which needs about
+- Not laid out: tic_qual (40,353 cells) and tic_track_ring (33,008 cells), each of which needs about
   two hours alone on this machine, tic_msd_est, the own logic of tic_offgain, tic_msd, tic_track and
   tic_calseq, and tic_msd_sums (62,800 cells) and tic_track_error (77,600 cells), which pass 40,000
   cells and have no lane parameter for a reduced size.
