@@ -96,8 +96,8 @@ The blind-calibration targets are not all met yet: see Measured results and `doc
 The test command is `make ci`. It runs `test`, `mutants`, `unit`, `coverage`, `lint`, `formal`, `elab` and
 `pnr-report-check` in four lanes side by side (`CI_LANES`), prints each result with its time, and fails if any of them fails.
 `.ci/run` installs what a clean machine lacks, checks that Verilator, slang, Yosys and Verible are on the PATH, and then runs
-`make ci`. On a clean clone it took 23 minutes on an otherwise idle 8-core machine and 176 minutes of processor time, so
-about 90 minutes or more on two cores.
+`make ci`. On a clean clone it took 20 minutes on an 8-core machine beside a gate-level run and 153 minutes of processor
+time, so about 80 minutes or more on two cores.
 
 CI runs every line of `dv/tests.list`: every functional test, all 20 spur seeds of both builds in each mode, and the few
 seeds listed of the other calibration tests. `make regress` runs the calibration runs of `dv/tests.list` together with
@@ -153,7 +153,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Layout of the small build, WC and BC corners | every net routed, no DRC violation, no negative slack | missed for the build as a whole: every layout that finished meets (on the release RTL tic_out, tic_solve, tic_fd_lane and tic_offgain_lane, the rest on earlier RTL, table under Layout); tic_csr and tic_ctx did not route in two attempts, tic_og_est was stopped in routing, and tic_qual, tic_track_ring and the other parts listed under Layout are in no layout (known issue) | `make pnr PNR_UNITS=<layout>` |
 | Small top netlist from unknown state (every unit netlist of `make synth-assembled-small` beside the top) | every control output known after reset, one top-level test passes | TVALID, TUSER, the trim codes and strobe, irq_o, PREADY and PSLVERR known from the first reset cycle on; `gls_top` (a load applied at a frame sync, a software trim move, a pattern interrupt, 480 edges, 455 valid beats, 61 APB transfers, 2 trim strobes) matches the reference model's expected outputs with 0 mismatches on the netlist of the present RTL; Icarus took 121 s and 7.6 GB to build and 511 s and 3.0 GB to run beside other runs | `make gls` |
 | tic_out netlist from unknown state | every control output known after reset, one test passes | the synthesized netlist of the present RTL passes in Icarus (400 frames, a capture, 64 reads); the routed netlist (`GLS_NETLIST`) passed on older RTL and was not run again | `make gls` |
-| RTL line and branch coverage | 90% | 99.3% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.2% of lines, 98.4% of branches, every testbench cover point hit | `make coverage` |
 | No frame mixes coefficient sets, trim compensation lands on the right frame | proved by SymbiYosys at a small size | ring rules proved by k-induction on `tic_ctx_ring`, and to depth 24 with `tic_ctx` and `tic_trim` (values tied to zero); strobe slot, landing on slot k + 1 + S, landing commit and no landing after a cancel proved unbounded for S = 1 to 5 (small build); landed pair values proved unbounded for S = 1 to 5 (small build, software moves and calibration resets, any watched channel, one held pair fixed for the run, loads tied to zero), and checked with real pairs in random simulation (about 3,200 per seed) | `make formal`, 1 minute alone and 4 to 5 minutes beside the other CI lanes; the pair proof `make formal FORMAL_PROOFS=tic_land_pair` on the release RTL, 37 minutes on a loaded machine (800 s of processor time), outside CI (known issue) |
 
 Skew RMSE per interleave factor, Gaussian input to 0.2 fs, reset settings. The floor is that of the
