@@ -3609,28 +3609,32 @@ package tic_tests_pkg;
       end
     endtask
 
-    // Variance-spread check of the qualification table on the channel variances of a group, with
-    // the pattern amplitude that the check compares with QUAL_SPREAD 2^-16
-    function bit spread_passes(longint variance[LANES], int k, int w, longint sp, longint group_var,
-                               longint bound, output real amplitude);
+    // SD and K G' of the variance-spread check, on the channel variances of a group scaled by t
+    function void spread_terms(longint variance[LANES], int k, int w, longint sp, longint group_var,
+                               output wide_t sd, output wide_t scaled_group);
       int shift = bitlen(sp) - w - 16;
-      wide_t scaled[LANES];
       wide_t total = 0;
       wide_t squares = 0;
+      if (shift < 0) shift = 0;
+      for (int c = 0; c < k; c++) begin
+        wide_t scaled = wide_t'(variance[c]) >>> shift;
+        total += scaled;
+        squares += scaled * scaled;
+      end
+      sd = wide_t'(k) * squares - total * total;
+      scaled_group = wide_t'(k) * (wide_t'(group_var) >>> shift);
+    endfunction
+
+    // Variance-spread check of the qualification table, with the pattern amplitude that the check
+    // compares with QUAL_SPREAD 2^-16
+    function bit spread_passes(longint variance[LANES], int k, int w, longint sp, longint group_var,
+                               longint bound, output real amplitude);
       wide_t sd;
       wide_t scaled_group;
       wide_t limit;
-      if (shift < 0) shift = 0;
-      for (int c = 0; c < k; c++) begin
-        scaled[c] = wide_t'(variance[c]) >>> shift;
-        total += scaled[c];
-        squares += scaled[c] * scaled[c];
-      end
-      sd = wide_t'(k) * squares - total * total;
-      scaled_group = wide_t'(group_var) >>> shift;
-      limit = wide_t'(bound) * wide_t'(k) * scaled_group;
-      amplitude = (scaled_group == 0) ? 0.0 :
-          $sqrt(2.0 * real'(sd)) / real'(wide_t'(k) * scaled_group);
+      spread_terms(variance, k, w, sp, group_var, sd, scaled_group);
+      limit = wide_t'(bound) * scaled_group;
+      amplitude = (scaled_group == 0) ? 0.0 : $sqrt(2.0 * real'(sd)) / real'(scaled_group);
       return sd * (wide_t'(1) <<< 33) <= limit * limit;
     endfunction
 

@@ -123,9 +123,6 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
     wide_t spread_num;
     wide_t spread_den;
     wide_t spread_limit;
-    wide_t scaled_sum = 0;
-    wide_t squares = 0;
-    int shift;
     longint sc1 = 0;
     longint sc2 = 0;
     longint sp = 0;
@@ -191,15 +188,8 @@ class tic_test_qual_bounds extends tic_test_qual_cases;
     reasons[5] = !((wide_t'(sv) <<< 16) > wide_t'(cfg.var_min) * wide_t'(k) * wide_t'(group_var));
 
     // variance spread, SD 2^33 against (QUAL_SPREAD K G')^2
-    shift = bitlen(sp) - w - 16;
-    if (shift < 0) shift = 0;
-    for (int c = 0; c < k; c++) begin
-      wide_t scaled = wide_t'(variance[c]) >>> shift;
-      scaled_sum += scaled;
-      squares += scaled * scaled;
-    end
-    spread_num   = (wide_t'(k) * squares - scaled_sum * scaled_sum) <<< 33;
-    spread_den   = wide_t'(k) * (wide_t'(group_var) >>> shift);
+    spread_terms(variance, k, w, sp, group_var, spread_num, spread_den);
+    spread_num   = spread_num <<< 33;
     spread_limit = wide_t'(cfg.spread) * spread_den;
     if (spread_num > spread_limit * spread_limit) reasons[6] = 1;
 
