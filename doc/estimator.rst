@@ -1756,44 +1756,96 @@ side lobe passes.
 
 Each steady window that the bound on each channel alone refused cost the late loops and the late
 tracker three windows (Windows after a failing input). The RMSE runs of ``make regress`` on the RTL
-with each form of check 6 (residual, RMS over the groups of seeds 1 to 6 at 2^17 frames, and over
-seeds 2 to 7 of the large build at 2^20 frames with ``scripts/run_tests.sh``):
+with each form of check 6 give the residual below, RMS over the groups of seeds 1 to 6 at 2^17 frames.
 
 .. list-table::
    :header-rows: 1
 
    * - K
-     - Each channel, 2^17 frames
-     - Check 6, 2^17 frames
-     - Each channel, 2^20 frames
-     - Check 6, 2^20 frames
+     - Each channel
+     - Check 6
    * - 4
      - 0.0045 Ts
      - 0.0045 Ts
-     - not run
-     - not run
    * - 8
      - 0.0043 Ts
      - 0.0042 Ts
-     - not run
-     - not run
    * - 16
      - 0.0058 Ts
      - 0.0053 Ts
-     - 0.00159 Ts
-     - 0.00150 Ts
    * - 32
      - 0.0099 Ts (0.0088 over seeds 7 to 30)
      - 0.0086 Ts (0.0076 over seeds 7 to 30)
-     - 0.00198 Ts
-     - 0.00246 Ts
 
-At 2^17 frames every K gains or holds. At K = 32 and 2^20 frames the residual is larger with check 6
-in five of the six seeds, although every window is now taken. In seed 3, for example, the residual
-stays between 0.0028 and 0.0047 Ts from 2^17 frames on, where the per-channel form took 3,719 of 4,096
-windows and fell from 0.0056 to 0.0034 Ts. We have not isolated the cause. One candidate is that the
-windows with one straying channel variance also carry the largest tracker errors, so refusing them
-helped the late, nearly flat part of the schedule. The miss is listed in the known issues.
+Over 2^20 frames the runs of one seed cannot settle the comparison. The residual then lies near
+0.002 Ts for hundreds of windows, mostly in mode pair 1 (Slowest modes at K = 32), so the frame from
+which it holds 0.002 Ts is the last crossing of a noisy curve. We ran the 2^20-frame runs of the large
+build on release 1.0, which refused with the bound on each channel and took a window unless it or the
+window after it failed, and on the present RTL. The runs are ``make rmse-long`` with
+``RMSE_RUNS=large:cal_rmse_single`` and seeds 1 to 24 (K = 32), and with
+``RMSE_RUNS=large:cal_rmse_dual`` and seeds 1 to 8 (K = 16, two groups each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Groups
+     - Residual at 2^20 frames, release 1.0
+     - Present RTL
+     - Groups lower on the present RTL
+     - Groups that hold 0.002 Ts within 2^20 frames, release 1.0 and present
+   * - 16
+     - 16
+     - 0.00141 Ts
+     - 0.00147 Ts
+     - 8
+     - 14 and 11
+   * - 32
+     - 24
+     - 0.00259 Ts
+     - 0.00251 Ts
+     - 12
+     - 14 and 13
+
+The residuals are RMS over the groups. Seed 1 at K = 32 holds 0.002 Ts from 704,512 frames on release
+1.0 and from 1,032,192 frames now, although the present run is the lower of the two at 39 of the 49
+reports from 2^18 frames on and is above 0.002 Ts at only one report after 655,360 frames. Group 1
+of K = 16 seed 1 ends at 0.00215 Ts, its only report above 0.002 Ts after 2^19 frames. Seed 19
+sets much of both K = 32 figures. Its residual grows on both RTLs, from 0.0013 Ts (present) and
+0.0016 Ts (release 1.0) near 2.5 x 10^5 frames to 0.0068 and 0.0079 Ts at 2^20 frames, as a bow in
+pair 1, and we have not isolated why.
+
+We also tested whether the windows that the bound on each channel refused carried larger tracker
+errors, so that refusing them helped the long average. ``dv/python/tic_spread_noise.py`` draws the
+steady windows of the sweep above, forms the tracker's per-window ring solution in floating point at
+the reset weights and splits its noise into mode pairs. Over 400 front ends of 1,000 windows each
+(``--k 32 16 --seeds 400 --windows 1000``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Refused by the bound on each channel
+     - Noise of a refused window over a passed one, pair 1 and all pairs
+     - Average of the passed windows over that of every window, pair 1
+     - The same with the three-window rule
+   * - 16
+     - 4.9%
+     - 1.28 and 1.48
+     - 1.04
+     - 1.15
+   * - 32
+     - 13.3%
+     - 1.02 and 1.11
+     - 1.15
+     - 1.54
+
+The last two columns are variance ratios of a plain average over the same span of windows. A
+straying channel variance adds mostly local noise, which the ring solve weights down, and refusing a
+window lowers the variance of the average only if its noise exceeds about twice that of the others,
+so in this model taking every window is the better rule. The model leaves out integer rounding, the
+offset and gain loops, trims and the gain schedule. We found no change that would move
+the 2^20-frame figures of seed 1 other than by chance, and they are listed in the known issues.
 
 Skew RMSE before the tracker's late runs
 ----------------------------------------
