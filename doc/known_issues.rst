@@ -17,15 +17,18 @@ Targets missed
   the tracker's error, so the RMS over six seeds spreads from 0.73 to 1.30 times the theory (90% of
   sets). Over seeds 7 to 30 the residual is 0.0076 Ts, 1.04 times the theory (``make regress``).
   With TRACK_FLOOR 12 every K but K = 16 group 1 of seed 1 holds 0.002 Ts after 2^20 frames.
-- The 2^20-frame RMSE runs at K = 16 and 32 are worse than in release 1.0, and ``make regress`` fails
-  its comparison with the release figures on them. Seed 1 holds 0.002 Ts from 1,032,192 frames at
-  K = 32 (704,512 in release 1.0), and group 1 of K = 16 ends at 0.00215 Ts (507,904 frames). Over
-  seeds 2 to 7 of the large build the residual at 2^20 frames is 0.00246 Ts RMS at K = 32 against
-  0.00198 Ts before the spread check summed the channel deviations (0.00150 against 0.00159 Ts at
-  K = 16), while at
-  2^17 frames every K is at or below its release figure. The spread check now passes every steady
-  window at K = 32, where the bound on each channel alone refused about one in ten. The cause of the
-  slower late convergence was not isolated.
+- The 2^20-frame RMSE runs of seed 1 at K = 16 and 32 are worse than in release 1.0, and ``make
+  regress`` fails its comparison with the release figures on them. Seed 1 holds 0.002 Ts from
+  1,032,192 frames at K = 32 (704,512 in release 1.0), and group 1 of K = 16 ends at 0.00215 Ts
+  (507,904 frames). Over more seeds the two RTLs agree within the spread of the runs. The residual at
+  2^20 frames is 0.00251 Ts RMS over 24 seeds at K = 32 against 0.00259 Ts on release 1.0, and 0.00147
+  against 0.00141 Ts over 16 groups at K = 16, with the present RTL lower in half the groups (``make
+  rmse-long``). The frame of one seed is the last crossing of a residual that stays near 0.002 Ts for
+  hundreds of windows, and no change was found that would move it other than by chance (estimator
+  notes, Variance spread on steady input).
+- At K = 32 the residual of ``cal_rmse_single`` seed 19 grows from 0.0013 Ts near 2.5 x 10^5 frames
+  to 0.0068 Ts at 2^20 frames, as a bow in spatial mode pair 1, and release 1.0 does the same (0.0016
+  to 0.0079 Ts). The cause was not isolated (``make rmse-long``).
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
   0.0078 Ts at K = 16 and 0.0110 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
   sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning

@@ -141,7 +141,7 @@ The large build is the default. The small build adds `+define+TIC_SMALL` (`rtl/t
 | Experiment 1 of the reference paper, 4-way at 0.1 fs, RTL acquisition | Table I, and the fixed-point model exactly | -0.05803, 0.05799, 0.02906 Ts against -0.0577, 0.0595, 0.0307 (seed 1; within 0.0022 Ts over 4 seeds); equal to the fixed-point solver | `make test` (cal_experiment1) |
 | Spurs after 2^17 frames of blind calibration, reset settings, tones 0.02 to 0.24 fs, 20 seeds per build and mode | -70 dBc | met in all 80 runs: worst -76.7 dBc (small, single, seed 10), -72.0 dBc (small, dual, seed 20), -81.5 dBc (large, single, seed 19), -80.3 dBc (large, dual, seed 4) | `make test` and `make regress` (cal_spurs_single, cal_spurs_dual, all 80 runs in both) |
 | Skew RMSE at 2^17 frames, Gaussian input to 0.2 fs | 0.002 Ts | missed: sampling error left 0.0045 Ts (K = 4), 0.0042 (K = 8), 0.0053 (K = 16), 0.0086 Ts (K = 32), 1.04 to 1.18 times the tracker theory, 0.0076 Ts at K = 32 over seeds 7 to 30 (1.04 times), each at or below its release 1.0 figure (0.0045, 0.0044, 0.0055, 0.0102 and 0.0083 Ts); the block's own estimate 0.0092, 0.0071, 0.0075 and 0.0093 Ts (RMS over seeds 1 to 6; table below) | `make regress` (seed 1 also in `make test`; cal_rmse_single, cal_rmse_dual; known issue) |
-| Skew RMSE over 2^20 frames, seed 1 | 0.002 Ts | the sampling error left holds 0.002 Ts from 311,296 and 573,440 frames (K = 4, two groups), 180,224 (K = 8), 671,744 frames for group 0 at K = 16 while group 1 ends at 0.00215 Ts, and from 1,032,192 frames at K = 32, so K = 16 and 32 are worse than release 1.0 (688,128 and 507,904, and 704,512 frames, known issue); the block's own estimate does not hold it within 2^20 frames at any K (0.0042 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` |
+| Skew RMSE over 2^20 frames | 0.002 Ts | the sampling error left holds 0.002 Ts from 311,296 and 573,440 frames (K = 4, two groups), 180,224 (K = 8), 671,744 frames for group 0 at K = 16 while group 1 ends at 0.00215 Ts, and from 1,032,192 frames at K = 32, so K = 16 and 32 are worse than release 1.0 (688,128 and 507,904, and 704,512 frames, known issue); over 24 seeds at K = 32 and 16 groups at K = 16 the residual at 2^20 frames is 0.00251 and 0.00147 Ts RMS, against 0.00259 and 0.00141 Ts on release 1.0; the block's own estimate does not hold it within 2^20 frames at any K (0.0042 to 0.0092 Ts at 2^20) | `make regress` (the `+FRAMES=1048576` lines), `make rmse-long` (`RMSE_SEEDS` 1 to 24 and 1 to 8, large build) |
 | Spurs within 1,024 frames of switching back to a mode | -70 dBc | -77.2 to -83.9 dBc in every case | `make test` (cal_switch_back, cal_midway) |
 | Corner inputs after convergence (fs/M tone, odd multiple of fs/(2K), near fs/2, silence, noise, clipping) | nothing moves while a corner fails qualification, spurs afterwards within the target | no offset, gain, skew or code moves on failed windows in either build; spurs after every corner within the target: small single-input run -82.6 to -85.9 dBc, small dual-input -73.7 to -85.0 dBc (clipping corner worst), large single-input -81.3 to -83.6 dBc, large dual-input -78.9 to -83.0 dBc | `make test` (cal_corners_single, cal_corners_dual) |
 | Corner inputs that start and end inside a window while calibration runs | -70 dBc, nothing of a failing input in the coefficients | fs/M tone over six windows and 70 (large) or 90 (small) slots of the seventh: -80.6 to -85.1 dBc eight windows later (seeds 1 to 6, both builds); the six corners in random order from random slot to random slot: worst -73.8 dBc over 612 measurements of 40 runs | `make test` and `make regress` (cal_corner_end) |
