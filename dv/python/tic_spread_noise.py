@@ -263,7 +263,8 @@ def analyse(results, k, w, chunk, boot, rng_seed):
 
     # shift of the long-run mean when the refused windows are left out, and its bias part
     # p_f^2 (|delta_f|^2 - noise)
-    shift = grouped(pair_powers(mean_pass - noise_mean_all(noise, used)), k).mean(axis=0)
+    # noise has zero mean over the used windows of each front end, so mean_pass is the shift itself
+    shift = grouped(pair_powers(mean_pass), k).mean(axis=0)
     share = (n_refused / (n_refused + n_pass))[:, None]
     excess = (share**2 * (own - own_expected)).mean(axis=0)
 
@@ -293,10 +294,6 @@ def analyse(results, k, w, chunk, boot, rng_seed):
     print(f"  consecutive windows: correlation of pair 1 noise {corr:+.4f}; P(refused | previous refused) {rate:.4f} "
           f"against P(refused) {p:.4f}")
     return table
-
-
-def noise_mean_all(noise, used):
-    return np.stack([noise[f][used[f]].mean(axis=0) for f in range(noise.shape[0])])
 
 
 def main():
