@@ -26,9 +26,6 @@ Targets missed
   rmse-long``). The frame of one seed is the last crossing of a residual that stays near 0.002 Ts for
   hundreds of windows, and no change was found that would move it other than by chance (estimator
   notes, Variance spread on steady input).
-- At K = 32 the residual of ``cal_rmse_single`` seed 19 grows from 0.0013 Ts near 2.5 x 10^5 frames
-  to 0.0068 Ts at 2^20 frames, as a bow in spatial mode pair 1, and release 1.0 does the same (0.0016
-  to 0.0079 Ts). The cause was not isolated (``make rmse-long``).
 - The block's own skew estimate, (code - 64) x step + d, is 0.0092 Ts at K = 4, 0.0073 Ts at K = 8,
   0.0078 Ts at K = 16 and 0.0110 Ts at K = 32 (seeds 1 to 6, ``make regress``), 1.1 to 2.0 times the
   sampling error left, against 1.25 times wanted. The RMSE runs keep the reset steps, because learning
@@ -103,6 +100,17 @@ Checks not yet in CI
 Weaknesses found by reasoning or by a probe
 ===========================================
 
+- At K = 32 the residual of ``cal_rmse_single`` seed 19 grows from 0.0013 Ts near 2.5 x 10^5 frames
+  to 0.0068 Ts at 2^20 frames, as a bow in spatial mode pair 1, and release 1.0 does the same (0.0016
+  to 0.0079 Ts). The cause was not isolated (``make rmse-long``).
+- On Gaussian input the gain loops are limited by the noise of the window power sums. After
+  2^17 frames the channel gains of ``cal_rmse_single`` and ``cal_rmse_dual`` scatter by 0.0021, 0.0022,
+  0.0021 and 0.0021 RMS about their group mean at K = 4, 8, 16 and 32 (``make regress``, per-channel
+  lines of seeds 1 to 6, 1 to 30 at K = 32), and by 0.0008 to 0.0017 after 2^20 frames. Gains that
+  scatter by g RMS give each image spur of a tone g^2 / K of its power on average, -59.6 dBc at K = 4
+  and -68.7 dBc at K = 32. This is computed from the gains, not measured with a tone. A tone that
+  follows such traffic keeps these images until the gain loops settle on it. The spur runs
+  (``cal_spurs_single``, ``cal_spurs_dual``) start on the tone, so no test covers that case.
 - A skew load inside an acquisition block is caught only when it falls between the last slot and the
   read point of the window that completes the pass, which then repeats. A load elsewhere in the block
   leaves a block measured partly before it, and that pass is solved. Skew loads are accepted only while
