@@ -148,21 +148,33 @@ def band(pool, k, w, spread, windows, points, reach, seeds, corrected):
 
 
 # STEADY INPUT
-def steady_seed(task):
-    k, w, spread, windows, seed, rms, noise, corrected = task
+def steady_front_end(k, seed, corrected):
+    """Random generator, skews, gains and offsets of one front end of the steady sweep."""
     rng = np.random.default_rng(seed)
     skews = rng.uniform(-SKEW, SKEW, k)
     gain, offset = front_end(rng, k, corrected)
+    return rng, skews, gain, offset
+
+
+def steady_blocks(rng, k, w, windows, skews, gain, offset, rms, noise):
+    """Output codes x 16 and clip flags of a front end, in blocks of whole windows (count, z, clips)."""
     size = 1 << w
     block = max(1, (1 << 22) // (size * k))
-    counts = np.zeros(2, dtype=np.int64)
-    left = []
-    right = []
     for first in range(0, windows, block):
         count = min(block, windows - first)
         values = signals.gaussian_frames(k, count * size, skews, rng, rms)
-        codes, _ = signals.converter(values, gain - 1.0, offset, noise, rng)
-        fails, channel_fails, sd, bound = spread_checks(16 * codes.reshape(count, size, k), w, spread)
+        codes, clips = signals.converter(values, gain - 1.0, offset, noise, rng)
+        yield count, 16 * codes, clips
+
+
+def steady_seed(task):
+    k, w, spread, windows, seed, rms, noise, corrected = task
+    rng, skews, gain, offset = steady_front_end(k, seed, corrected)
+    counts = np.zeros(2, dtype=np.int64)
+    left = []
+    right = []
+    for count, z, _ in steady_blocks(rng, k, w, windows, skews, gain, offset, rms, noise):
+        fails, channel_fails, sd, bound = spread_checks(z.reshape(count, 1 << w, k), w, spread)
         counts += [fails.sum(), channel_fails.sum()]
         left.append(sd)
         right.append(bound)

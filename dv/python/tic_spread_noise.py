@@ -82,19 +82,13 @@ def straying(z, size):
 
 # ONE FRONT END
 def front_end_task(task):
-    """Same draws as tic_spread_band.steady_seed, so the check counts match it window for window."""
+    """Draws of the steady sweep of tic_spread_band, so the check counts match it window for window."""
     k, w, spread, windows, seed, rms, noise, corrected, skew_range, weights, taps = task
-    rng = np.random.default_rng(seed)
-    skews = rng.uniform(-band.SKEW, band.SKEW, k) * (skew_range / band.SKEW)
-    gain, offset = band.front_end(rng, k, corrected)
+    rng, skews, gain, offset = band.steady_front_end(k, seed, corrected)
+    skews = skews * (skew_range / band.SKEW)
     size = 1 << w
-    block = max(1, (1 << 22) // (size * k))
     old, new, first, clipped, stray, estimates = [], [], [], [], [], []
-    for start in range(0, windows, block):
-        count = min(block, windows - start)
-        values = signals.gaussian_frames(k, count * size, skews, rng, rms)
-        codes, clips = signals.converter(values, gain - 1.0, offset, noise, rng)
-        z = 16 * codes
+    for count, z, clips in band.steady_blocks(rng, k, w, windows, skews, gain, offset, rms, noise):
         fails, channel_fails, _, _ = band.spread_checks(z.reshape(count, size, k), w, spread)
         new.append(fails)
         old.append(channel_fails)
